@@ -1,0 +1,9 @@
+rtl/odc_pkg.sv
+rtl/odc_timebase.sv
+rtl/odc_irq.sv
+rtl/odc_regs.sv
+rtl/odc_seq.sv
+rtl/odc_port_latch.sv
+rtl/odc_dgram.sv
+rtl/odc_sync.sv
+rtl/odc_top.sv

@@ -1,0 +1,7 @@
+-GNUM_PORTS=1
+-GSYNC1_EN=0
+-GNUM_LATCH=0
+-GFINE_EN=0
+-GHOLDOVER_EN=0
+-GLOOP_DIFF_EN=0
+-f rtl/odc.f

@@ -1,0 +1,233 @@
+// Otley-DC shared definitions
+
+package odc_pkg;
+
+  // Time formats
+  localparam int NS_W = 64;
+  localparam int FRAC_W = 32;
+  localparam int TS_FRAC_W = 8;
+  localparam int TS_W = NS_W + TS_FRAC_W;
+  localparam int TS32_W = 32 + TS_FRAC_W;
+  localparam int TRIM_W = 32;
+
+  typedef struct packed {
+    logic [NS_W-1:0]   ns;
+    logic [FRAC_W-1:0] frac;
+  } systime_t;
+
+  // Timestamp: ns with an 8-bit fraction of 2^-8 ns
+  typedef logic [TS_W-1:0] ts_t;
+  typedef logic [TS32_W-1:0] ts32_t;
+
+  // Tick increment and trim
+  localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
+  localparam int TRIM_CLAMP_MAX = 4_026_531;
+
+  // Phase-code conversion, in 2^-8 ns
+  localparam int TICK_TS = 480;
+  localparam int FINE_STEP_TS = 30;
+  localparam int HALF_STEP_TS = 15;
+
+  // Fixed latencies, in clocks
+  localparam int SOF_LATENCY = 3;
+  localparam int LATCH_LATENCY = 2;
+  localparam int DG_RD_LATENCY = 4;
+
+  // SYNC compare window and guard interval
+  localparam int SYNC_WINDOW_NS_W = 20;
+  localparam int SYNC_GUARD_NS = 256;
+  localparam int SYNC_RECHECK_BIT = 18;
+
+  // Sequencer byte-time budget, in clocks
+  localparam int SEQ_BUDGET = 42;
+
+  // Build limits
+  localparam int MAX_PORTS = 4;
+  localparam int MAX_LATCH = 2;
+  localparam int NUM_LATCH_SLOTS = 2 * MAX_LATCH;
+
+  // Version reported in the ID register
+  localparam logic [7:0] ODC_VERSION = 8'h01;
+  localparam logic [7:0] ODC_ID_MAGIC = 8'hDC;
+
+  // Register byte offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h00C;
+  localparam logic [11:0] REG_SYSTIME_LO = 12'h020;
+  localparam logic [11:0] REG_SYSTIME_HI = 12'h024;
+  localparam logic [11:0] REG_SYSTIME_FRAC = 12'h028;
+  localparam logic [11:0] REG_LOAD_LO = 12'h030;
+  localparam logic [11:0] REG_LOAD_HI = 12'h034;
+  localparam logic [11:0] REG_STEP_LO = 12'h038;
+  localparam logic [11:0] REG_STEP_HI = 12'h03C;
+  localparam logic [11:0] REG_TRIM = 12'h040;
+  localparam logic [11:0] REG_DELAY = 12'h048;
+  localparam logic [11:0] REG_TIME_DIFF = 12'h04C;
+  localparam logic [11:0] REG_OFFSET_LO = 12'h050;
+  localparam logic [11:0] REG_OFFSET_HI = 12'h054;
+  localparam logic [11:0] REG_DG_STATUS = 12'h058;
+  localparam logic [11:0] REG_DG_IGNORED = 12'h05C;
+  localparam logic [11:0] REG_SERVO_STATUS = 12'h060;
+  localparam logic [11:0] REG_HOST_TRIM = 12'h064;
+  localparam logic [11:0] REG_SERVO_GAIN = 12'h068;
+  localparam logic [11:0] REG_TRIM_CLAMP = 12'h06C;
+  localparam logic [11:0] REG_SLEW_ACQ = 12'h070;
+  localparam logic [11:0] REG_SLEW_TRACK = 12'h074;
+  localparam logic [11:0] REG_LOCK_THRESH = 12'h078;
+  localparam logic [11:0] REG_UNLOCK_THRESH = 12'h07C;
+  localparam logic [11:0] REG_LOCK_COUNT = 12'h080;
+  localparam logic [11:0] REG_REF_TIMEOUT = 12'h084;
+  localparam logic [11:0] REG_FREERUN_INTERVAL = 12'h088;
+  localparam logic [11:0] REG_PHASE_ALARM = 12'h08C;
+  localparam logic [11:0] REG_FREQ_ALARM = 12'h090;
+  localparam logic [11:0] REG_RX_ARM = 12'h100;
+  localparam logic [11:0] REG_RX_STATUS = 12'h104;
+  localparam logic [11:0] REG_RX0_LO = 12'h108;
+  localparam logic [11:0] REG_RX0_HI = 12'h10C;
+  localparam logic [11:0] REG_RX1 = 12'h110;
+  localparam logic [11:0] REG_RX2 = 12'h114;
+  localparam logic [11:0] REG_RX3 = 12'h118;
+  localparam logic [11:0] REG_RX_FRAC = 12'h11C;
+  localparam logic [11:0] REG_LOOP1 = 12'h120;
+  localparam logic [11:0] REG_LOOP2 = 12'h124;
+  localparam logic [11:0] REG_LOOP3 = 12'h128;
+  localparam logic [11:0] REG_FWD1 = 12'h130;
+  localparam logic [11:0] REG_FWD2 = 12'h134;
+  localparam logic [11:0] REG_FWD3 = 12'h138;
+  localparam logic [11:0] REG_SYNC_CTRL = 12'h200;
+  localparam logic [11:0] REG_SYNC_CMD = 12'h204;
+  localparam logic [11:0] REG_SYNC_STATUS = 12'h208;
+  localparam logic [11:0] REG_SYNC0_START_LO = 12'h210;
+  localparam logic [11:0] REG_SYNC0_START_HI = 12'h214;
+  localparam logic [11:0] REG_SYNC0_CYCLE = 12'h218;
+  localparam logic [11:0] REG_SYNC0_WIDTH = 12'h21C;
+  localparam logic [11:0] REG_SYNC1_SHIFT = 12'h220;
+  localparam logic [11:0] REG_SYNC1_DIV = 12'h224;
+  localparam logic [11:0] REG_SYNC0_NEXT_LO = 12'h228;
+  localparam logic [11:0] REG_SYNC0_NEXT_HI = 12'h22C;
+  localparam logic [11:0] REG_SYNC1_NEXT_LO = 12'h230;
+  localparam logic [11:0] REG_SYNC1_NEXT_HI = 12'h234;
+  localparam logic [11:0] REG_LATCH_CTRL = 12'h300;
+  localparam logic [11:0] REG_LATCH_STATUS = 12'h304;
+  localparam logic [11:0] REG_LATCH0_RISE_LO = 12'h310;
+  localparam logic [11:0] REG_LATCH0_RISE_HI = 12'h314;
+  localparam logic [11:0] REG_LATCH0_FALL_LO = 12'h318;
+  localparam logic [11:0] REG_LATCH0_FALL_HI = 12'h31C;
+  localparam logic [11:0] REG_LATCH1_RISE_LO = 12'h320;
+  localparam logic [11:0] REG_LATCH1_RISE_HI = 12'h324;
+  localparam logic [11:0] REG_LATCH1_FALL_LO = 12'h328;
+  localparam logic [11:0] REG_LATCH1_FALL_HI = 12'h32C;
+  localparam logic [11:0] REG_LATCH_FRAC = 12'h330;
+
+  // Groups of 8 bytes that hold one 64-bit register
+  function automatic logic is_reg64(input logic [11:3] group);
+    case ({group, 3'b000})
+      REG_SYSTIME_LO,
+      REG_LOAD_LO,
+      REG_STEP_LO,
+      REG_OFFSET_LO,
+      REG_RX0_LO,
+      REG_SYNC0_START_LO,
+      REG_SYNC0_NEXT_LO,
+      REG_SYNC1_NEXT_LO,
+      REG_LATCH0_RISE_LO,
+      REG_LATCH0_FALL_LO,
+      REG_LATCH1_RISE_LO,
+      REG_LATCH1_FALL_LO: is_reg64 = 1'b1;
+      default: is_reg64 = 1'b0;
+    endcase
+  endfunction
+
+  // Register access on the shared path, one per clock
+  typedef struct packed {
+    logic        rd;
+    logic        wr;
+    logic [11:2] addr;
+    logic [63:0] wdata;
+    logic [7:0]  wstrb;
+    logic        dg;
+  } reg_req_t;
+
+  // Unit answer for the 8-byte group of the request address
+  typedef struct packed {
+    logic        hit;
+    logic [63:0] rdata;
+  } reg_rsp_t;
+
+  // Register slaves on the shared path
+  typedef enum logic [2:0] {
+    SLV_TIMEBASE,
+    SLV_DGRAM,
+    SLV_PORT,
+    SLV_SYNC,
+    SLV_SERVO,
+    SLV_LATCH
+  } slave_e;
+  localparam int NUM_SLAVES = 6;
+
+  // Control register fields
+  typedef struct packed {
+    logic reference;
+    logic servo_en;
+  } ctrl_t;
+
+  // Interrupt sources
+  typedef enum logic [3:0] {
+    IRQ_SYNC0,
+    IRQ_SYNC1,
+    IRQ_SYNC_ERR,
+    IRQ_SYNC_OVERRUN,
+    IRQ_RX_DONE,
+    IRQ_TIME_DIFF,
+    IRQ_DG_ERR,
+    IRQ_LATCH0,
+    IRQ_LATCH1,
+    IRQ_LATCH_OVERRUN,
+    IRQ_LOCK,
+    IRQ_PHASE_ALARM,
+    IRQ_FREQ_ALARM,
+    IRQ_REF_LOST,
+    IRQ_STEP
+  } irq_e;
+  localparam int NUM_IRQ = 15;
+
+  // Sequencer jobs, one source each
+  typedef enum logic [3:0] {
+    JOB_FRAME,
+    JOB_TDIFF,
+    JOB_OFS,
+    JOB_PORT1,
+    JOB_PORT2,
+    JOB_PORT3,
+    JOB_LATCH0,
+    JOB_LATCH1,
+    JOB_LATCH2,
+    JOB_LATCH3,
+    JOB_SYNC0,
+    JOB_SYNC1
+  } job_e;
+  localparam int NUM_JOBS = 12;
+
+  // Job operands, held by the source and captured at the grant
+  typedef struct packed {
+    ts_t        a;
+    ts_t        b;
+    ts_t        c;
+    ts_t        d;
+    logic [3:0] code;
+    logic [1:0] mode;
+  } seq_opnd_t;
+
+  // Tagged result broadcast
+  typedef struct packed {
+    logic       valid;
+    job_e       job;
+    logic [1:0] sel;
+    logic       last;
+    ts_t        value;
+    logic [1:0] flag;
+  } seq_res_t;
+
+endpackage
