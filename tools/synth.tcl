@@ -1,0 +1,70 @@
+# Otley-DC synthesis at the ASAP7 slow corner
+#
+# Words: build name, file list, constraints, output folder.
+
+lassign $argv build file_list sdc_file out_dir
+if {$out_dir eq ""} {
+  puts "usage: synth.tcl BUILD FILE_LIST SDC OUT_DIR"
+  exit 1
+}
+
+# Read the slow-corner libraries of the platform
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set libs {}
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  set found [lsort [glob -nocomplain $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib*]]
+  if {[llength $found] == 0} {
+    puts "no slow-corner library for $group"
+    exit 1
+  }
+  lappend libs [lindex $found 0]
+}
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+# Expand the file list, nested lists and parameters included
+proc expand_list {path files_var params_var} {
+  upvar $files_var files
+  upvar $params_var params
+  set handle [open $path r]
+  set words [regexp -all -inline {\S+} [read $handle]]
+  close $handle
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      expand_list [lindex $words $i] files params
+    } elseif {[string match -G* $word]} {
+      lappend params [string range $word 2 end]
+    } else {
+      lappend files $word
+    }
+  }
+}
+set files {}
+set params {}
+expand_list $file_list files params
+
+# Read the design, one kept module per unit so cells count per unit
+set read_args [list -top odc_top]
+foreach param $params {
+  lappend read_args -parameter $param
+}
+read_rtl {*}$read_args {*}$files
+set units {}
+foreach file $files {
+  set module [file rootname [file tail $file]]
+  if {$module ni {odc_pkg odc_top}} {
+    lappend units $module
+  }
+}
+set_keep_hierarchy -ports {*}$units
+link_design odc_top
+read_sdc $sdc_file
+
+# Build and report
+synthesize
+puts "synthesis of the $build build"
+report_results
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+write_netlist $out_dir/odc_top_$build.v
