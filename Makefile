@@ -1,0 +1,45 @@
+# Otley-DC build and check targets
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+BUILDS := default minimal
+JOBS ?= $(shell nproc)
+
+.PHONY: all ci lint test elab formal mutants synth clean
+
+all: ci
+
+ci: check-tools lint test elab formal mutants
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "== lint $* (verilator)"
+	verilator --lint-only -Wall --top-module odc_top dv/lint/waivers.vlt -f rtl/odc_$*.f
+	@echo "== lint $* (slang)"
+	slang --quiet --top odc_top -f rtl/odc_$*.f
+
+test:
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "== elaboration checks $*"
+	$(ELAB) --top odc_top -f rtl/odc_$*.f
+
+formal:
+	BUILD_DIR=$(BUILD_DIR)/formal dv/run_formal.sh
+
+mutants:
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/mutants dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
+
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$*
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Otley-DC mutant draw
+#
+# Draws lines of the unit RTL with shuf and picks each line's fault from a fixed operator list.
+# Usage: draw.sh SEED COUNT FILE... > rows.tsv
+# Rows are appended to the table by hand; earlier rows are never redrawn.
+set -eu
+seed=${1:?seed}
+count=${2:?count}
+shift 2
+
+# Fixed operators, tried in this order on a drawn line
+operators=(
+  "==@!="
+  "!=@=="
+  "&&@||"
+  "||@&&"
+  " + @ - "
+  " - @ + "
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  " & @ | "
+  " | @ & "
+  " ^ @ & "
+  ">= @ > "
+  " < @ <= "
+  "'0@'1"
+  "~@"
+)
+
+# Eligible lines: logic before the assertions, no comments or declarations
+candidates=$(mktemp)
+for file in "$@"; do
+  awk -v file="$file" '
+    /ifndef SYNTHESIS/ { stop = 1 }
+    stop { next }
+    /^[[:space:]]*\/\// { next }
+    /^[[:space:]]*(logic|input|output|parameter|localparam|typedef|module|import|function|endfunction|return)/ { next }
+    /^[[:space:]]*(`|end|begin|default:|always|assign [a-z_]+ = [a-z_0-9]+;$)/ { next }
+    { print file "\t" NR "\t" $0 }
+  ' "$file"
+done > "$candidates"
+
+classify() {
+  if [[ $1 =~ (if\ \(|==|!=|\&\&|\|\||\?|state|_valid|_req|_gnt|_en|_busy|_pending|1\'b) ]]; then
+    echo control
+  else
+    echo data
+  fi
+}
+
+mutate() {
+  local text=$1 op from to
+  for op in "${operators[@]}"; do
+    from=${op%%@*}
+    to=${op#*@}
+    if [[ $text == *"$from"* ]]; then
+      printf '%s\t%s\n' "$from" "${text/"$from"/"$to"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+half=$((count / 2))
+for class in control data; do
+  want=$half
+  [ "$class" = data ] && want=$((count - half))
+  got=0
+  while IFS=$'\t' read -r file line text; do
+    [ "$(classify "$text")" = "$class" ] || continue
+    if fault=$(mutate "$text"); then
+      printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" "$text" "${fault#*$'\t'}"
+      got=$((got + 1))
+      [ $got -ge "$want" ] && break
+    fi
+  done < <(shuf --random-source=<(yes "$seed") "$candidates")
+done
+rm -f "$candidates"

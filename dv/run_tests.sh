@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Otley-DC test runner
+#
+# Each line of the list: name file-list top build seed random-start expect [plusargs...]
+#   build        default, minimal or unit (unit passes no build parameters)
+#   random-start "-" or MODULE:N to start MODULE from random state N
+#   expect       pass, or known for a listed known issue that must not fail the run
+# A test passes when the simulator exits 0 and the log ends with "N passed, 0 failed", N > 0.
+set -u
+list=${1:?test list}
+build_dir=${BUILD_DIR:-build/test}
+jobs=${JOBS:-2}
+: "${SIM:?SIM must name the simulator command}"
+mkdir -p "$build_dir"
+
+minimal_params="-GNUM_PORTS=1 -GSYNC1_EN=0 -GNUM_LATCH=0 -GFINE_EN=0 -GHOLDOVER_EN=0 -GLOOP_DIFF_EN=0"
+
+run_one() {
+  local name=$1 flist=$2 top=$3 build=$4 seed=$5 start=$6 expect=$7
+  shift 7
+  local log="$build_dir/$name.log" params="" init=""
+  [ "$build" = minimal ] && params=$minimal_params
+  if [ "$start" != "-" ]; then
+    init=${SIM_RANDINIT//\{SEED\}/${start#*:}}
+    init=${init//\{MODULE\}/${start%%:*}}
+  fi
+
+  echo "start  $name"
+  timeout "${TEST_TIMEOUT:-900}" $SIM -f "$flist" $params $init --top "$top" --seed "$seed" "$@" > "$log" 2>&1
+  local rc=$?
+  local closing
+  closing=$(grep -E '^[A-Za-z_]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && [[ $closing =~ ([0-9]+)\ passed,\ 0\ failed ]] && [ "${BASH_REMATCH[1]}" -gt 0 ]; then
+    verdict=PASS
+  fi
+  [ $rc -eq 124 ] && closing="time-out"
+  printf '%-6s %-5s %-34s %s\n' "$verdict" "$expect" "$name" "${closing:-no closing line (exit $rc)}"
+}
+export -f run_one
+export build_dir minimal_params
+
+echo "Running tests from $list with $jobs jobs"
+grep -vE '^\s*(#|$)' "$list" \
+  | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ \
+  | tee "$build_dir/summary.txt"
+
+must_pass=$(grep -c '^PASS  pass' "$build_dir/summary.txt")
+must_fail=$(grep -c '^FAIL  pass' "$build_dir/summary.txt")
+known_fail=$(grep -c '^FAIL  known' "$build_dir/summary.txt")
+known_pass=$(grep -c '^PASS  known' "$build_dir/summary.txt")
+echo "Known issues: $known_fail still failing, $known_pass now passing"
+echo "$must_pass passed, $must_fail failed"
+[ "$must_fail" -eq 0 ] && [ "$must_pass" -gt 0 ]
