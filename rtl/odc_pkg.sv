@@ -196,11 +196,11 @@ package odc_pkg;
   // Sequencer jobs, one source each
   typedef enum logic [3:0] {
     JOB_FRAME,
-    JOB_TDIFF,
-    JOB_OFS,
     JOB_PORT1,
     JOB_PORT2,
     JOB_PORT3,
+    JOB_TDIFF,
+    JOB_OFS,
     JOB_LATCH0,
     JOB_LATCH1,
     JOB_LATCH2,
