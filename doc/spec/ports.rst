@@ -1,0 +1,245 @@
+Port receive latches
+--------------------
+
+The receive latches stamp the start of frame on every port against system time
+and give the master ready-made receive times and loop differences. Port 0 is
+the processing port. Every port-0 start of frame that the latches accept opens a
+frame context, and ports 1 to 3 then capture the first start of frame that comes
+back on them. A measurement is armed by a write to ``RX_ARM`` and keeps one
+frame's captures, converted by the sequencer, until the next arm.
+
+Captures
+~~~~~~~~
+
+A port-0 start of frame sampled at edge E captures the raw time
+``raw0 = {time(E).ns, time(E).frac[31:24]}`` and its phase code ``c0``, and
+requests ``JOB_FRAME`` with the delay and offset in force. Its results are kept
+for the frame:
+
+.. code-block:: none
+
+   t0     = raw0 - (1440 + 30 * c0 + 15)                      (mod 2^72)
+   local0 = t0 - OFFSET_IN_FORCE * 256                          (mod 2^72)
+
+The offset in force is the offset that the datagram engine applies (section
+`Time-datagram engine`_). If it changes while the frame is converted, a step
+lands inside the frame and any measurement of it is flagged invalid (see
+`Steps`_).
+
+After every accepted port-0 start of frame, each built port k of 1 to 3 captures
+the first start of frame that arrives on it, sampled at edge E, into its own
+holding slot:
+
+.. code-block:: none
+
+   rawk = {time(E).ns[31:0], time(E).frac[31:24]}               (40 bits)
+   tk   = rawk - (1440 + 30 * ck + 15)                          (mod 2^40)
+
+Later starts of frame on that port are ignored until the next port-0 start of
+frame. The capture happens whether or not a measurement is armed, because a
+short loop returns the frame long before the arm byte arrives. A port-k start of
+frame in the same clock as an accepted port-0 start of frame is ignored, so a
+port never pairs a frame with itself.
+
+Arming
+~~~~~~
+
+You arm a measurement by writing ``RX_ARM``. The data are ignored and any
+written byte of the register arms. Both ends of every loop difference always come
+from one frame.
+
+* A datagram write arms the current frame, the one opened by the last accepted
+  port-0 start of frame. Port 0 takes that frame's time and each port k takes
+  its first capture after that start of frame, whether it is already held or
+  still to come.
+* A host write (APB) leaves the arm pending. It takes effect at the next
+  accepted port-0 start of frame and then behaves as a datagram arm of that
+  frame. A host arm in the same clock as a port-0 start of frame waits for the
+  following one.
+
+A datagram arm in the same clock as an accepted port-0 start of frame arms the
+frame that this start of frame opens.
+
+The arm acts in the clock in which its write reaches the unit on the register
+path. A datagram arm is forwarded at its byte (section `Time-datagram engine`_),
+so the frame being armed is the one carrying the byte. Every further datagram
+byte of ``RX_ARM`` in the same frame finds the measurement running for the
+current frame and has no effect.
+
+When a measurement starts, ``RX_STATUS`` bits DONE, INVALID, VALID and
+LOOP_RANGE are cleared, and ``RX_ARM`` bit ARMED is set. A port-0 value that is
+already converted is written at once. Each port k is converted as soon as its
+capture and the port-0 value are both present, through ``JOB_PORTk`` with
+``b = t0[39:0]`` and ``c = FWDk``. The registers receive:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value
+   * - ``RX0_LO``, ``RX0_HI``
+     - ``local0[71:8]``, the local time of port 0 in ns
+   * - ``RXk``
+     - ``localk[39:8]`` with ``localk = (tk - OFFSET_IN_FORCE * 256) mod 2^40``
+   * - ``RX_FRAC``
+     - The fraction byte ``[7:0]`` of ``local0`` and of each ``localk``
+   * - ``LOOPk``
+     - ``d = ((tk - t0[39:0]) mod 2^40) - FWDk`` as a signed number, written as
+       signed ``{ns[23:0], frac[7:0]}``
+
+If ``d`` lies outside -2^31 to 2^31 - 1 (units of 2^-8 ns), ``LOOPk`` saturates
+to 0x8000_0000 or 0x7FFF_FFFF and bit LOOP_RANGE of port k is set. The master
+computes each propagation delay from ``LOOPk`` alone. The wrap of the 32-bit
+nanosecond counter between port 0 and port k is handled by the modulo.
+
+The pairing assumes that the master has no other frame in flight on the loop
+while it measures it, as masters arrange.
+
+Completion
+~~~~~~~~~~
+
+A measurement is complete when ``RX0`` is written and every built port k of 1 to
+3 has either written ``RXk`` (and ``LOOPk``) or been closed without a capture by
+the next accepted port-0 start of frame. A port that never sees the frame come
+back therefore completes at the next port-0 start of frame, and its VALID bit
+stays clear with its registers unchanged. At completion, ARMED falls, DONE is
+set and ``o_irq_rx_done`` is high for one clock. The pulse comes at most two
+clocks after the last register write or the closing port-0 start of frame.
+
+Steps
+~~~~~
+
+A step of system time that lands inside a measurement makes its values
+inconsistent. The measurement is flagged with INVALID at completion if the step
+strobe of the time base is high in any clock from the clock of the measured
+frame's port-0 start of frame to the clock of the last conversion result of a
+value it keeps (port 0 always, and each port k that captured). Steps while the
+measurement only waits for ports that never capture do not count. Repeat a
+flagged measurement.
+
+Busy slots and lost arms
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A capture never overwrites a value that is waiting for its conversion. Two
+events can find their slot busy, and both are ignored and set the sticky bit
+OVERRUN:
+
+* A port-0 start of frame that arrives while the previous frame is still being
+  converted (before the clock of its last ``JOB_FRAME`` result; one in that same
+  clock is accepted). The latches keep the previous frame as the current one.
+  With the byte-interface spacing this cannot happen, because port-0 starts of
+  frame are then at least 84 clocks apart. The block checks that spacing with
+  an assertion.
+* The first start of frame on port k after a port-0 start of frame, while the
+  slot still holds the previous frame's capture waiting for its conversion
+  grant. That port then has no capture for the new frame.
+
+A datagram arm while a measurement of an earlier frame is still converting is
+ignored and sets the sticky bit ARM_LOST. A datagram arm before the first port-0
+start of frame after reset has no frame and is ignored without a status bit. A
+datagram arm cancels a pending host arm. A host arm that is pending when a
+port-0 start of frame arrives while conversions of the previous measurement
+still run stays pending until the next port-0 start of frame.
+
+If a measurement completes in the clock in which the next one starts,
+``o_irq_rx_done`` still pulses, and DONE, INVALID, VALID and LOOP_RANGE describe
+the new measurement.
+
+Registers
+~~~~~~~~~
+
+Removed ports (``NUM_PORTS``) and, with ``LOOP_DIFF_EN`` = 0, ``LOOP1`` to
+``LOOP3`` and ``FWD1`` to ``FWD3`` read as zero and ignore writes. Offsets 0x12C
+and 0x13C are not mapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``RX_ARM``
+     - W arms, RO
+     - 0
+     - Write: any byte arms. Read: [0] ARMED, a measurement is running,
+       [1] PENDING, a host arm waits for the next port-0 start of frame
+   * - 0x104
+     - ``RX_STATUS``
+     - RO, W1C
+     - 0
+     - See the next table
+   * - 0x108, 0x10C
+     - ``RX0_LO``, ``RX0_HI``
+     - RO, 64-bit
+     - 0
+     - Port 0 local receive time, ns [63:0]
+   * - 0x110, 0x114, 0x118
+     - ``RX1``, ``RX2``, ``RX3``
+     - RO
+     - 0
+     - Port k local receive time, ns [31:0]
+   * - 0x11C
+     - ``RX_FRAC``
+     - RO
+     - 0
+     - [7:0] port 0, [15:8] port 1, [23:16] port 2, [31:24] port 3 fraction
+       (2^-8 ns)
+   * - 0x120, 0x124, 0x128
+     - ``LOOP1``, ``LOOP2``, ``LOOP3``
+     - RO
+     - 0
+     - Loop difference, signed {ns[23:0], frac[7:0]}
+   * - 0x130, 0x134, 0x138
+     - ``FWD1``, ``FWD2``, ``FWD3``
+     - RW
+     - 0
+     - Forwarding constant, unsigned {ns[23:0], frac[7:0]}
+
+.. list-table:: RX_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Access
+     - Meaning
+   * - [0]
+     - DONE
+     - W1C
+     - A measurement completed. Cleared when a measurement starts
+   * - [1]
+     - INVALID
+     - W1C
+     - The completed measurement had a step inside it. Cleared when a
+       measurement starts
+   * - [2]
+     - OVERRUN
+     - W1C
+     - A start of frame was ignored because its slot was busy
+   * - [3]
+     - ARM_LOST
+     - W1C
+     - A datagram arm was ignored because the previous measurement was still
+       converting
+   * - [11:8]
+     - VALID
+     - RO
+     - Bit p: ``RXp`` (and ``LOOPp``) hold a value of the current measurement.
+       Cleared when a measurement starts
+   * - [15:13]
+     - LOOP_RANGE
+     - RO
+     - Bit 12 + k: ``LOOPk`` saturated. Cleared when a measurement starts
+
+A sticky bit that is set and written with one in the same clock stays set. A
+measurement that starts in the clock in which a status bit is written clears it
+as listed.
+
+Reset
+~~~~~
+
+Reset clears every register of the unit, the pending arm and all slots.
+``FWD1`` to ``FWD3`` return to zero. After reset the latches wait for a port-0
+start of frame, and starts of frame on ports 1 to 3 before it are ignored.

@@ -1,0 +1,3 @@
+rtl/odc_pkg.sv
+rtl/odc_port_latch.sv
+dv/unit/port_latch/tb_port_latch.sv
