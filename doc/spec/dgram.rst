@@ -1,0 +1,288 @@
+Time-datagram engine
+--------------------
+
+The datagram engine serves the byte slots of datagrams that address the register
+map while the frame passes. It inserts the compensated time into reads of
+system time, pairs a written reference time with the same frame's start of
+frame to form the time difference, stages datagram writes of the offset and the
+delay until the frame ends good, and serves reads of every other register from
+a snapshot.
+
+Frame context
+~~~~~~~~~~~~~
+
+A port-0 start of frame opens a frame and ``i_dg_frame_end`` closes it. Byte
+strobes outside a frame are ignored. This includes the bytes after reset until
+the first port-0 start of frame. A read strobe outside a frame still returns
+``o_dg_rvalid`` with data 0, and a write outside a frame has no effect and is
+not counted. A frame end outside a frame is ignored.
+
+A port-0 start of frame while a frame is open aborts the open frame. Its staged
+writes and its reference write are discarded, and the sticky bit ABORT is set.
+A frame end in the same clock as a port-0 start of frame is treated the same
+way.
+
+The compensated time of a frame is ``JOB_FRAME`` result ``sel1``, computed when
+the frame opens (section `Port receive latches`_):
+
+.. code-block:: none
+
+   comp = t0 - DELAY                                            (mod 2^72)
+
+with ``t0`` the frame's start-of-frame timestamp and ``DELAY`` the register in
+force when the conversion is granted. It is the same for the whole frame.
+
+Read latency
+~~~~~~~~~~~~
+
+Every read strobe, inside a frame or not, returns ``o_dg_rvalid`` high with
+``o_dg_rdata`` exactly ``DG_RD_LATENCY`` (4) clocks later. A strobe in clock n
+gives the byte in clock n + 4. The engine takes a strobe in every clock, and
+``o_dg_rvalid`` is low in every clock that has no byte.
+
+Reads of system time
+~~~~~~~~~~~~~~~~~~~~
+
+A read of byte 0x020 + i (i = 0 to 7) returns byte i of ``comp`` in whole
+nanoseconds, ``comp[8*i+15:8*i+8]``. Every read in the frame sees the same
+value, so the bytes of a multi-byte read always belong together. The byte is
+taken three clocks after its strobe. If the frame has no compensated time by
+then, the byte is 0 and the sticky bit NOT_READY is set. With the byte-interface
+spacing this cannot happen. Reads of 0x028 to 0x02B (``SYSTIME_FRAC``) are
+ordinary register reads.
+
+Reference writes
+~~~~~~~~~~~~~~~~
+
+A write of system time (bytes 0x020 to 0x027) is a reference write. The engine
+collects its bytes in the frame, and a later byte to the same address replaces
+the earlier one. At a good frame end the written bytes decide:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes written
+     - Outcome
+   * - None
+     - No difference
+   * - 0 to 3 exactly
+     - 4-byte difference
+   * - 0 to 7
+     - 8-byte difference
+   * - Any other set
+     - Ignored, sticky bit PARTIAL
+
+For a difference the engine requests ``JOB_TDIFF`` with ``a = comp`` and
+``b = {W, 0x80}``, where W is the written value (its upper 32 bits zero for a
+4-byte write). The half nanosecond takes the written value as the middle of its
+nanosecond, because the node that inserted it truncated. The result is
+
+.. code-block:: none
+
+   8-byte: diff = comp - {W, 0x80}                    (signed, 72 bits)
+   4-byte: diff = (comp - {W, 0x80}) mod 2^40, sign-extended from bit 39
+
+A positive difference means that this node is ahead of the reference. If
+``diff`` lies within -2^31 to 2^31 - 1 (units of 2^-8 ns) it is written to
+``TIME_DIFF`` as signed ``{ns[23:0], frac[7:0]}``. Otherwise ``TIME_DIFF``
+saturates to 0x8000_0000 or 0x7FFF_FFFF and the sticky bit RANGE is set.
+
+Every new ``TIME_DIFF`` raises ``o_irq_tdiff`` for one clock. When
+``CTRL.reference`` is 0 in the clock the result arrives, ``o_tdiff_valid`` is
+high in that same clock as ``o_irq_tdiff`` with ``o_tdiff`` equal to the new
+``TIME_DIFF``, and the servo uses it, saturated values included. A reference node
+updates ``TIME_DIFF`` for status and never raises ``o_tdiff_valid``.
+
+A difference is dropped, without writing ``TIME_DIFF``, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status bit
+   * - The frame ends bad
+     - BAD_FRAME
+   * - The frame is aborted by a port-0 start of frame
+     - ABORT
+   * - A step strobe in any clock from the frame's port-0 start of frame to the
+       clock of the difference result
+     - STALE
+   * - The frame has no compensated time at its end
+     - NOT_READY
+   * - The previous difference is still being computed
+     - SPACING
+
+Staged writes
+~~~~~~~~~~~~~
+
+Datagram writes of ``DELAY`` (0x048 to 0x04B) and ``OFFSET`` (0x050 to 0x057)
+are staged byte by byte. At a good frame end they are committed through the
+register path as datagram accesses, ``DELAY`` in the first clock after the frame
+end and ``OFFSET`` in the next free clock after it (the first or second). Each
+commit writes only the bytes written in the frame, and the other bytes of the
+register keep their value. A bad frame end sets BAD_FRAME and an abort sets
+ABORT, and both discard the staged bytes.
+
+A datagram write of ``RX_ARM`` (0x100 to 0x103) is forwarded at its byte, in
+the clock after the strobe, so the measurement arms in the frame that carries
+it. Writes of any other address in a frame are ignored. Each such byte adds one
+to ``DG_IGNORED``, which stops at 65,535, and sets the sticky bit IGNORED.
+
+Reads of other registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reads of every other address are served through the register path from a
+snapshot of the register's 8-byte group (the address with bits [2:0] cleared).
+The first read byte of a group in a frame reads the whole group on the path in
+the clock after its strobe. Later read bytes of the same group return the
+snapshot, as long as no other group was read in between. A read of another group
+replaces the snapshot, and the next port-0 start of frame clears it. A datagram
+that reads and writes one register therefore returns the value held before the
+datagram. Unmapped addresses read as 0. When a byte reads and writes
+``RX_ARM``, its read and its arm go out as one access, and the read sees the
+value before the arm.
+
+Offset and delay
+~~~~~~~~~~~~~~~~
+
+``OFFSET`` is a signed 64-bit register in ns, and ``DELAY`` is the propagation
+delay in unsigned ``{ns[23:0], frac[7:0]}``. ``o_delay`` is the ``DELAY``
+register. The offset in force, ``o_offset``, follows ``OFFSET`` through the
+sequencer. Whenever ``OFFSET`` differs from the offset in force and no offset
+job is pending, the engine requests ``JOB_OFS`` with ``a = {OFFSET, 0x00}`` and
+``b = {offset in force, 0x00}``. At the grant the offset in force takes the value
+sent, and the time base steps system time by the result. Further writes during
+the job are collected by the next request, so back-to-back commits merge and the
+sum of all steps equals the last ``OFFSET`` minus the first offset in force.
+Writing the value in force again requests nothing.
+
+Byte-interface spacing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine checks the spacing that the frame-processing unit must keep and sets
+the sticky bit SPACING when one of these happens:
+
+* A byte strobe less than 42 clocks after the frame's port-0 start of frame.
+* A frame end less than 42 clocks after the port-0 start of frame.
+* A port-0 start of frame less than 42 clocks after a frame end.
+* A port-0 start of frame before the previous frame's ``JOB_FRAME`` is complete.
+  That frame then has no compensated time.
+* A reference write complete at a frame end while the previous difference is
+  still being computed.
+
+The bytes and events are processed as usual apart from the listed drops.
+
+Interrupts
+~~~~~~~~~~
+
+``o_irq_tdiff`` pulses for each new ``TIME_DIFF``. ``o_irq_err`` pulses for one
+clock in the clock after any clock in which a ``DG_STATUS`` bit is set, whether
+or not the bit was already set.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x048
+     - ``DELAY``
+     - RW
+     - 0
+     - Propagation delay, unsigned {ns[23:0], frac[7:0]}
+   * - 0x04C
+     - ``TIME_DIFF``
+     - RO
+     - 0
+     - Last time difference, signed {ns[23:0], frac[7:0]}
+   * - 0x050, 0x054
+     - ``OFFSET_LO``, ``OFFSET_HI``
+     - RW, 64-bit
+     - 0
+     - Offset, signed ns
+   * - 0x058
+     - ``DG_STATUS``
+     - W1C
+     - 0
+     - Sticky error bits, see the next table
+   * - 0x05C
+     - ``DG_IGNORED``
+     - RO, write clears
+     - 0
+     - [15:0] ignored datagram write bytes, saturating. A host write of any
+       byte of the register clears it
+
+.. list-table:: DG_STATUS
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - [0]
+     - NOT_READY
+     - A system-time byte or a difference found no compensated time
+   * - [1]
+     - SPACING
+     - The byte interface broke its spacing (see above)
+   * - [2]
+     - BAD_FRAME
+     - A frame ended bad
+   * - [3]
+     - ABORT
+     - A port-0 start of frame aborted an open frame
+   * - [4]
+     - PARTIAL
+     - A reference write was neither bytes 0 to 3 nor bytes 0 to 7
+   * - [5]
+     - STALE
+     - A difference was dropped because of a step
+   * - [6]
+     - RANGE
+     - A time difference saturated
+   * - [7]
+     - IGNORED
+     - A datagram write to a register it may not write was ignored
+
+A bit that is set and written with one in the same clock stays set. A write that
+clears ``DG_IGNORED`` in the clock of an ignored byte leaves it at 1.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A datagram commit and an APB write of ``OFFSET`` or ``DELAY`` in one clock
+     - The register path takes the datagram access first and the APB write one
+       clock later, so the APB value stays. Offset steps merge as described
+   * - A host offset write while an offset job runs
+     - The job finishes with the value it took. The next job steps by the
+       new value minus the value taken
+   * - A datagram that reads and writes system time
+     - The read returns the compensated time and the write is a reference write
+       of the same frame. A reference node that does this updates
+       ``TIME_DIFF`` only
+   * - A datagram that reads and writes ``OFFSET`` or ``DELAY``
+     - The read returns the register before the datagram. The write commits at
+       the good frame end
+   * - A port-0 start of frame before the frame end (abort)
+     - Staged writes and the difference are discarded, ABORT is set, the new
+       frame opens
+   * - A step during a frame
+     - Reads still return the frame's compensated time. The frame's difference
+       is dropped with STALE
+
+Reset
+~~~~~
+
+Reset clears the registers, the frame context, the snapshot and the read
+pipeline, so no ``o_dg_rvalid`` follows a strobe taken before or during reset.
+The offset in force returns to zero with ``OFFSET``, so reset requests no
+offset step.

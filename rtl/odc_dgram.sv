@@ -1,0 +1,594 @@
+// Otley-DC time-datagram engine
+
+module odc_dgram
+  import odc_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_sof,
+    input  logic                          i_dg_valid,
+    input  logic      [             11:0] i_dg_addr,
+    input  logic                          i_dg_read,
+    input  logic                          i_dg_write,
+    input  logic      [              7:0] i_dg_wdata,
+    output logic      [              7:0] o_dg_rdata,
+    output logic                          o_dg_rvalid,
+    input  logic                          i_dg_frame_end,
+    input  logic                          i_dg_frame_ok,
+    input  ctrl_t                         i_ctrl,
+    input  logic                          i_step,
+    input  reg_req_t                      i_reg_req,
+    output reg_rsp_t                      o_reg_rsp,
+    output reg_req_t                      o_dg_req,
+    input  logic      [             63:0] i_dg_rdata,
+    output logic      [JOB_OFS:JOB_TDIFF] o_seq_req,
+    input  logic      [JOB_OFS:JOB_TDIFF] i_seq_gnt,
+    output seq_opnd_t [JOB_OFS:JOB_TDIFF] o_seq_opnd,
+    input  seq_res_t                      i_seq_res,
+    output logic      [             31:0] o_delay,
+    output logic      [             63:0] o_offset,
+    output logic                          o_tdiff_valid,
+    output logic      [             31:0] o_tdiff,
+    output logic                          o_irq_tdiff,
+    output logic                          o_irq_err
+);
+
+  localparam int TDIFF_JOB = int'(JOB_TDIFF);
+  localparam int OFS_JOB = int'(JOB_OFS);
+  localparam int COUNT_W = 16;
+  localparam int SPACE_W = 6;
+  localparam logic [SPACE_W-1:0] SPACE_MIN = SPACE_W'(SEQ_BUDGET);
+  localparam logic [11:3] GROUP_TIME = REG_SYSTIME_LO[11:3];
+  localparam logic [11:3] GROUP_DELAY = REG_DELAY[11:3];
+  localparam logic [11:3] GROUP_OFFSET = REG_OFFSET_LO[11:3];
+  localparam logic [11:3] GROUP_STATUS = REG_DG_STATUS[11:3];
+  localparam logic [7:0] HALF_NS = 8'h80;
+
+  // Kinds of shared-path write
+  localparam logic [1:0] REQ_BYTE = 2'd0;
+  localparam logic [1:0] REQ_DELAY = 2'd1;
+  localparam logic [1:0] REQ_OFFSET = 2'd2;
+
+  // DG_STATUS fields
+  localparam int ST_NOT_READY = 0;
+  localparam int ST_SPACING = 1;
+  localparam int ST_BAD_FRAME = 2;
+  localparam int ST_ABORT = 3;
+  localparam int ST_PARTIAL = 4;
+  localparam int ST_STALE = 5;
+  localparam int ST_RANGE = 6;
+  localparam int ST_IGNORED = 7;
+  localparam int ST_W = 8;
+
+  // Read pipeline kinds
+  typedef enum logic [1:0] {
+    RD_ZERO,
+    RD_TIME,
+    RD_SNAP_NEW,
+    RD_SNAP_OLD
+  } rd_kind_e;
+
+  typedef struct packed {
+    logic       valid;
+    rd_kind_e   kind;
+    logic [2:0] lane;
+  } rd_stage_t;
+
+  // Frame context
+  logic                    frame_open_r;
+  logic                    frame_job_r;
+  logic                    no_time_r;
+  logic                    comp_valid_r;
+  logic      [   TS_W-1:0] comp_r;
+  logic                    stale_r;
+  logic      [SPACE_W-1:0] since_sof_r;
+  logic      [SPACE_W-1:0] since_end_r;
+
+  // Collected and staged bytes
+  logic      [       63:0] ref_ns_r;
+  logic      [        7:0] ref_mask_r;
+  logic      [       31:0] stage_delay_r;
+  logic      [        3:0] stage_delay_mask_r;
+  logic      [       63:0] stage_offset_r;
+  logic      [        7:0] stage_offset_mask_r;
+  logic                    offset_commit_r;
+
+  // Read pipeline and snapshot
+  rd_stage_t               stage1_r;
+  rd_stage_t               stage2_r;
+  rd_stage_t               stage3_r;
+  logic      [       63:0] snap_r;
+  logic      [       11:3] snap_group_r;
+  logic                    snap_valid_r;
+  logic                    rvalid_r;
+  logic      [        7:0] rdata_r;
+  logic                    req_rd_r;
+  logic                    req_wr_r;
+  logic      [        1:0] req_kind_r;
+  logic      [       11:2] req_addr_r;
+  logic      [        7:0] req_byte_r;
+  logic      [        2:0] req_lane_r;
+
+  // Time difference job
+  logic                    tdiff_req_r;
+  logic                    tdiff_run_r;
+  logic                    tdiff_stale_r;
+  logic                    tdiff_four_r;
+
+  // Offset job
+  logic                    ofs_req_r;
+  logic                    ofs_run_r;
+
+  // Registers
+  logic      [       31:0] delay_r;
+  logic      [       63:0] offset_r;
+  logic      [       63:0] applied_r;
+  logic      [       31:0] time_diff_r;
+  logic      [   ST_W-1:0] status_r;
+  logic      [COUNT_W-1:0] ignored_r;
+  logic                    tdiff_valid_r;
+  logic                    irq_tdiff_r;
+  logic                    irq_err_r;
+
+  // Sequencer results
+  logic                    res_frame;
+  logic                    res_frame_last;
+  logic                    res_comp;
+  logic                    res_tdiff;
+  logic                    res_ofs;
+  logic      [       31:0] res_saturated;
+  assign res_frame      = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
+  assign res_frame_last = res_frame && i_seq_res.last;
+  assign res_comp       = res_frame && i_seq_res.sel == 2'd1 && !no_time_r;
+  assign res_tdiff      = i_seq_res.valid && i_seq_res.job == JOB_TDIFF && i_seq_res.last;
+  assign res_ofs        = i_seq_res.valid && i_seq_res.job == JOB_OFS && i_seq_res.last;
+
+  // Saturate the difference to {ns[23:0], frac[7:0]}
+  always_comb begin
+    if (!i_seq_res.flag[0]) res_saturated = i_seq_res.value[31:0];
+    else if (i_seq_res.value[TS_W-1]) res_saturated = 32'h8000_0000;
+    else res_saturated = 32'h7FFF_FFFF;
+  end
+
+  // Frame events
+  logic sof_take;
+  logic sof_abort;
+  logic sof_early;
+  logic sof_no_time;
+  logic end_take;
+  logic end_good;
+  logic end_early;
+  assign sof_take    = i_sof;
+  assign sof_abort   = i_sof && frame_open_r;
+  assign sof_early   = i_sof && since_end_r < SPACE_MIN;
+  assign sof_no_time = i_sof && frame_job_r && !res_frame_last;
+  assign end_take    = i_dg_frame_end && frame_open_r && !i_sof;
+  assign end_good    = end_take && i_dg_frame_ok;
+  assign end_early   = end_take && since_sof_r < SPACE_MIN;
+
+  // Byte decode
+  logic [2:0] lane;
+  logic [11:3] byte_group;
+  logic byte_take;
+  logic byte_early;
+  logic byte_rd;
+  logic byte_wr;
+  logic is_time;
+  logic is_delay;
+  logic is_offset;
+  logic is_arm;
+  logic rd_time;
+  logic rd_snap_new;
+  logic rd_snap_old;
+  logic wr_time;
+  logic wr_delay;
+  logic wr_offset;
+  logic wr_arm;
+  logic wr_ignored;
+  assign lane        = i_dg_addr[2:0];
+  assign byte_group  = i_dg_addr[11:3];
+  assign byte_take   = i_dg_valid && frame_open_r;
+  assign byte_early  = byte_take && (since_sof_r < SPACE_MIN || i_sof);
+  assign byte_rd     = byte_take && i_dg_read;
+  assign byte_wr     = byte_take && i_dg_write;
+  assign is_time     = byte_group == GROUP_TIME;
+  assign is_delay    = i_dg_addr[11:2] == REG_DELAY[11:2];
+  assign is_offset   = byte_group == GROUP_OFFSET;
+  assign is_arm      = i_dg_addr[11:2] == REG_RX_ARM[11:2];
+  assign rd_time     = byte_rd && is_time;
+  assign rd_snap_old = byte_rd && !is_time && snap_valid_r && snap_group_r == byte_group;
+  assign rd_snap_new = byte_rd && !is_time && !rd_snap_old;
+  assign wr_time     = byte_wr && is_time;
+  assign wr_delay    = byte_wr && is_delay;
+  assign wr_offset   = byte_wr && is_offset;
+  assign wr_arm      = byte_wr && is_arm;
+  assign wr_ignored  = byte_wr && !is_time && !is_delay && !is_offset && !is_arm;
+
+  // Inserted time byte, taken late in the pipeline to leave the frame job more time
+  logic       time_late;
+  logic [7:0] time_byte;
+  assign time_late = stage3_r.valid && stage3_r.kind == RD_TIME && !comp_valid_r;
+  assign time_byte = comp_valid_r ? comp_r[TS_FRAC_W+8*stage3_r.lane+:8] : 8'h00;
+
+  // Reference write at the frame end
+  logic ref_four;
+  logic ref_eight;
+  logic ref_partial;
+  logic tdiff_start;
+  logic tdiff_lost;
+  logic tdiff_stale;
+  logic tdiff_busy;
+  assign tdiff_busy = tdiff_req_r || tdiff_run_r;
+  assign ref_four = ref_mask_r == 8'h0F;
+  assign ref_eight = ref_mask_r == 8'hFF;
+  assign ref_partial = end_good && !ref_four && !ref_eight && |ref_mask_r;
+  assign tdiff_stale = end_good && (ref_four || ref_eight) && (stale_r || i_step);
+  assign tdiff_lost  = end_good && (ref_four || ref_eight) && !tdiff_stale && (!comp_valid_r || tdiff_busy);
+  assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost;
+
+  // Difference result
+  logic tdiff_keep;
+  logic tdiff_drop;
+  assign tdiff_keep = res_tdiff && !tdiff_stale_r && !i_step;
+  assign tdiff_drop = res_tdiff && !tdiff_keep;
+
+  // Error events
+  logic [ST_W-1:0] err_set;
+  always_comb begin
+    err_set = '0;
+    err_set[ST_NOT_READY] = time_late || (tdiff_lost && !comp_valid_r);
+    err_set[ST_SPACING] = sof_early || sof_no_time || end_early || byte_early ||
+                          (tdiff_lost && comp_valid_r);
+    err_set[ST_BAD_FRAME] = end_take && !i_dg_frame_ok;
+    err_set[ST_ABORT] = sof_abort;
+    err_set[ST_PARTIAL] = ref_partial;
+    err_set[ST_STALE] = tdiff_stale || tdiff_drop;
+    err_set[ST_RANGE] = tdiff_keep && i_seq_res.flag[0];
+    err_set[ST_IGNORED] = wr_ignored;
+  end
+
+  // Reads have no side effects, all writers are treated alike and the servo enable is not needed
+  logic unused_inputs;
+  assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg, i_ctrl.servo_en};
+
+  // Register access decode
+  logic [    11:3] group;
+  logic            reg_wr;
+  logic [ST_W-1:0] status_clear;
+  logic            ignored_clear;
+  assign group  = i_reg_req.addr[11:3];
+  assign reg_wr = i_reg_req.wr;
+  always_comb begin
+    status_clear = '0;
+    if (reg_wr && group == GROUP_STATUS && i_reg_req.wstrb[0])
+      status_clear = i_reg_req.wdata[ST_W-1:0];
+  end
+  assign ignored_clear = reg_wr && group == GROUP_STATUS && |i_reg_req.wstrb[7:4];
+
+  // Frame context and spacing counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r        <= 1'b0;
+      frame_job_r         <= 1'b0;
+      no_time_r           <= 1'b0;
+      comp_valid_r        <= 1'b0;
+      stale_r             <= 1'b0;
+      since_sof_r         <= '1;
+      since_end_r         <= '1;
+      ref_mask_r          <= '0;
+      stage_delay_mask_r  <= '0;
+      stage_offset_mask_r <= '0;
+      snap_valid_r        <= 1'b0;
+    end else begin
+      if (since_sof_r != '1) since_sof_r <= since_sof_r + 1'b1;
+      if (since_end_r != '1) since_end_r <= since_end_r + 1'b1;
+      stale_r <= stale_r || i_step;
+      if (res_frame_last) frame_job_r <= 1'b0;
+      if (res_comp) comp_valid_r <= 1'b1;
+
+      // Collect written bytes
+      if (wr_time) ref_mask_r[lane] <= 1'b1;
+      if (wr_delay) stage_delay_mask_r[lane[1:0]] <= 1'b1;
+      if (wr_offset) stage_offset_mask_r[lane] <= 1'b1;
+
+      // Track the group held in the snapshot
+      if (rd_snap_new) snap_valid_r <= 1'b1;
+
+      // Close the frame
+      if (end_take) begin
+        frame_open_r <= 1'b0;
+        since_end_r  <= SPACE_W'(1);
+      end
+
+      // Open a frame, dropping whatever the previous one left
+      if (sof_take) begin
+        frame_open_r        <= 1'b1;
+        since_sof_r         <= SPACE_W'(1);
+        stale_r             <= i_step;
+        comp_valid_r        <= 1'b0;
+        frame_job_r         <= 1'b1;
+        no_time_r           <= sof_no_time;
+        ref_mask_r          <= '0;
+        stage_delay_mask_r  <= '0;
+        stage_offset_mask_r <= '0;
+        snap_valid_r        <= 1'b0;
+      end
+    end
+  end
+
+  // Frame data, qualified by the flags above
+  always_ff @(posedge i_clk) begin
+    if (res_comp) comp_r <= i_seq_res.value;
+    if (wr_time) ref_ns_r[8*lane+:8] <= i_dg_wdata;
+    if (wr_delay) stage_delay_r[8*lane[1:0]+:8] <= i_dg_wdata;
+    if (wr_offset) stage_offset_r[8*lane+:8] <= i_dg_wdata;
+    if (rd_snap_new) snap_group_r <= byte_group;
+    if (stage3_r.valid && stage3_r.kind == RD_SNAP_NEW) snap_r <= i_dg_rdata;
+    if (end_good) tdiff_four_r <= ref_four;
+  end
+
+  // Read pipeline
+  rd_stage_t stage_in;
+  always_comb begin
+    stage_in.valid = i_dg_valid && i_dg_read;
+    stage_in.kind  = rd_time ? RD_TIME : rd_snap_new ? RD_SNAP_NEW : rd_snap_old ? RD_SNAP_OLD : RD_ZERO;
+    stage_in.lane = lane;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage1_r <= '0;
+      stage2_r <= '0;
+      stage3_r <= '0;
+      rvalid_r <= 1'b0;
+      rdata_r  <= '0;
+    end else begin
+      stage1_r <= stage_in;
+      stage2_r <= stage1_r;
+      stage3_r <= stage2_r;
+      rvalid_r <= stage3_r.valid;
+      case (stage3_r.kind)
+        RD_SNAP_NEW: rdata_r <= i_dg_rdata[8*stage3_r.lane+:8];
+        RD_SNAP_OLD: rdata_r <= snap_r[8*stage3_r.lane+:8];
+        RD_TIME:     rdata_r <= time_byte;
+        default:     rdata_r <= 8'h00;
+      endcase
+      if (!stage3_r.valid) rdata_r <= '0;
+    end
+  end
+
+  // Shared-path accesses: reads and arm writes at their byte, commits after a good end
+  logic        req_rd_nxt;
+  logic        req_wr_nxt;
+  logic [ 1:0] req_kind_nxt;
+  logic [11:2] req_addr_nxt;
+  always_comb begin
+    req_rd_nxt   = 1'b0;
+    req_wr_nxt   = 1'b0;
+    req_kind_nxt = REQ_BYTE;
+    req_addr_nxt = i_dg_addr[11:2];
+    if (rd_snap_new || wr_arm) begin
+      req_rd_nxt = rd_snap_new;
+      req_wr_nxt = wr_arm;
+    end else if (end_good && |stage_delay_mask_r) begin
+      req_wr_nxt   = 1'b1;
+      req_kind_nxt = REQ_DELAY;
+      req_addr_nxt = REG_DELAY[11:2];
+    end else if ((end_good && |stage_offset_mask_r) || offset_commit_r) begin
+      req_wr_nxt   = 1'b1;
+      req_kind_nxt = REQ_OFFSET;
+      req_addr_nxt = REG_OFFSET_LO[11:2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_rd_r        <= 1'b0;
+      req_wr_r        <= 1'b0;
+      req_kind_r      <= REQ_BYTE;
+      offset_commit_r <= 1'b0;
+    end else begin
+      req_rd_r        <= req_rd_nxt;
+      req_wr_r        <= req_wr_nxt;
+      req_kind_r      <= req_kind_nxt;
+      offset_commit_r <= end_good && |stage_delay_mask_r && |stage_offset_mask_r;
+    end
+  end
+
+  // Request data, no reset needed because the strobes qualify it
+  always_ff @(posedge i_clk) begin
+    req_addr_r <= req_addr_nxt;
+    req_byte_r <= i_dg_wdata;
+    req_lane_r <= lane;
+  end
+
+  // Commits send the staged group, a byte goes out on every lane with one strobe
+  always_comb begin
+    o_dg_req = '0;
+    o_dg_req.rd = req_rd_r;
+    o_dg_req.wr = req_wr_r;
+    o_dg_req.dg = 1'b1;
+    o_dg_req.addr = req_addr_r;
+    case (req_kind_r)
+      REQ_DELAY: begin
+        o_dg_req.wdata = {32'b0, stage_delay_r};
+        o_dg_req.wstrb = {4'b0, stage_delay_mask_r};
+      end
+      REQ_OFFSET: begin
+        o_dg_req.wdata = stage_offset_r;
+        o_dg_req.wstrb = stage_offset_mask_r;
+      end
+      default: begin
+        o_dg_req.wdata = {8{req_byte_r}};
+        o_dg_req.wstrb[req_lane_r] = req_wr_r;
+      end
+    endcase
+  end
+
+  // Sequencer jobs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tdiff_req_r   <= 1'b0;
+      tdiff_run_r   <= 1'b0;
+      tdiff_stale_r <= 1'b0;
+      ofs_req_r     <= 1'b0;
+      ofs_run_r     <= 1'b0;
+      applied_r     <= '0;
+    end else begin
+      // Time difference
+      tdiff_stale_r <= tdiff_stale_r || i_step;
+      if (tdiff_start) begin
+        tdiff_req_r   <= 1'b1;
+        tdiff_stale_r <= 1'b0;
+      end
+      if (tdiff_req_r && i_seq_gnt[TDIFF_JOB]) begin
+        tdiff_req_r <= 1'b0;
+        tdiff_run_r <= 1'b1;
+      end
+      if (res_tdiff) tdiff_run_r <= 1'b0;
+
+      // Offset step while the register differs from the offset in force
+      if (!ofs_req_r && !ofs_run_r && offset_r != applied_r) ofs_req_r <= 1'b1;
+      if (ofs_req_r && i_seq_gnt[OFS_JOB]) begin
+        ofs_req_r <= 1'b0;
+        ofs_run_r <= 1'b1;
+        applied_r <= offset_r;
+      end
+      if (res_ofs) ofs_run_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_seq_req = '0;
+    o_seq_opnd = '0;
+    o_seq_req[TDIFF_JOB] = tdiff_req_r;
+    o_seq_opnd[TDIFF_JOB].a = comp_r;
+    o_seq_opnd[TDIFF_JOB].b = {tdiff_four_r ? {32'b0, ref_ns_r[31:0]} : ref_ns_r, HALF_NS};
+    o_seq_opnd[TDIFF_JOB].mode = {1'b0, tdiff_four_r};
+    o_seq_req[OFS_JOB] = ofs_req_r;
+    o_seq_opnd[OFS_JOB].a = {offset_r, {TS_FRAC_W{1'b0}}};
+    o_seq_opnd[OFS_JOB].b = {applied_r, {TS_FRAC_W{1'b0}}};
+  end
+
+  // Owned registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_r       <= '0;
+      offset_r      <= '0;
+      time_diff_r   <= '0;
+      status_r      <= '0;
+      ignored_r     <= '0;
+      tdiff_valid_r <= 1'b0;
+      irq_tdiff_r   <= 1'b0;
+      irq_err_r     <= 1'b0;
+    end else begin
+      // Host and committed datagram writes
+      if (reg_wr && group == GROUP_DELAY) begin
+        for (int b = 0; b < 4; b++) begin
+          if (i_reg_req.wstrb[b]) delay_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+        end
+      end
+      if (reg_wr && group == GROUP_OFFSET) begin
+        for (int b = 0; b < 8; b++) begin
+          if (i_reg_req.wstrb[b]) offset_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+        end
+      end
+
+      // Sticky status, set wins over clear
+      status_r <= (status_r & ~status_clear) | err_set;
+
+      // Ignored-write count saturates, a host write to it clears it first
+      if (ignored_clear) ignored_r <= '0;
+      if (wr_ignored) begin
+        if (ignored_clear) ignored_r <= COUNT_W'(1);
+        else if (ignored_r != '1) ignored_r <= ignored_r + 1'b1;
+      end
+
+      // New time difference
+      tdiff_valid_r <= tdiff_keep && !i_ctrl.reference;
+      irq_tdiff_r   <= tdiff_keep;
+      irq_err_r     <= |err_set;
+      if (tdiff_keep) time_diff_r <= res_saturated;
+    end
+  end
+
+  // Register read data
+  always_comb begin
+    o_reg_rsp = '0;
+    case (group)
+      GROUP_DELAY: begin
+        o_reg_rsp.hit   = 1'b1;
+        o_reg_rsp.rdata = {time_diff_r, delay_r};
+      end
+      GROUP_OFFSET: begin
+        o_reg_rsp.hit   = 1'b1;
+        o_reg_rsp.rdata = offset_r;
+      end
+      GROUP_STATUS: begin
+        o_reg_rsp.hit   = 1'b1;
+        o_reg_rsp.rdata = {{(32 - COUNT_W) {1'b0}}, ignored_r, {(32 - ST_W) {1'b0}}, status_r};
+      end
+      default: o_reg_rsp = '0;
+    endcase
+  end
+
+  assign o_dg_rdata    = rdata_r;
+  assign o_dg_rvalid   = rvalid_r;
+  assign o_delay       = delay_r;
+  assign o_offset      = applied_r;
+  assign o_tdiff_valid = tdiff_valid_r;
+  assign o_tdiff       = time_diff_r;
+  assign o_irq_tdiff   = irq_tdiff_r;
+  assign o_irq_err     = irq_err_r;
+
+`ifndef SYNTHESIS
+  // Byte-interface spacing, left out where a test breaks it on purpose
+`ifndef ODC_SPACING_ERRORS
+  a_end_not_with_byte :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dg_frame_end && i_dg_valid));
+  a_byte_after_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof |-> !i_dg_valid [* SEQ_BUDGET]);
+  a_end_after_sof :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sof |-> !i_dg_frame_end [* SEQ_BUDGET]);
+  a_sof_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dg_frame_end |-> !i_sof [* SEQ_BUDGET]);
+`endif
+
+  // Fixed read latency
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dg_valid && i_dg_read |-> ##DG_RD_LATENCY o_dg_rvalid);
+  a_read_no_extra :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dg_rvalid |-> $past(
+      i_dg_valid && i_dg_read, DG_RD_LATENCY
+  ));
+
+  // One job per source, held until its grant
+  a_tdiff_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tdiff_req_r && !i_seq_gnt[TDIFF_JOB] |=> tdiff_req_r);
+  a_tdiff_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tdiff_req_r && tdiff_run_r));
+  a_tdiff_opnd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tdiff_req_r && !i_seq_gnt[TDIFF_JOB] |=> $stable(
+      o_seq_opnd[TDIFF_JOB]
+  ));
+  a_ofs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ofs_req_r && !i_seq_gnt[OFS_JOB] |=> ofs_req_r);
+  a_ofs_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ofs_req_r && ofs_run_r));
+  a_gnt_only_on_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seq_gnt & ~o_seq_req) == '0);
+
+  // A reference node never steers
+  a_reference_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tdiff_valid |-> $past(
+      !i_ctrl.reference
+  ));
+`endif
+
+endmodule
