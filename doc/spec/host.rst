@@ -1,0 +1,578 @@
+Host interface
+--------------
+
+The host reaches every register through a 32-bit APB4 slave on ``i_clk``. The
+host interface owns a single register path that every unit answers on, and the
+datagram engine is a second master on that path. The host interface also holds
+the identification, control, interrupt and system-time registers itself, and
+collects the interrupt events of every unit into ``o_irq``.
+
+APB transfers
+~~~~~~~~~~~~~
+
+Every transfer has a setup phase of one clock and an access phase of two clocks
+when the datagram engine is idle, so ``o_pready`` is low for one clock of the
+access phase (one wait state). The access is placed on the register path at the
+end of the setup clock. The addressed unit answers in the next clock, and the
+read data and the error flag are registered from that answer. The table shows a
+read or write with the setup phase in clock 0. The transfer completes at the
+rising edge that ends clock 2.
+
+.. list-table::
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - Clock
+     - 0
+     - 1
+     - 2
+     - 3
+   * - ``i_psel``
+     - 1
+     - 1
+     - 1
+     - 0 or next setup
+   * - ``i_penable``
+     - 0
+     - 1
+     - 1
+     - 0
+   * - ``o_pready``
+     - 0
+     - 0
+     - 1
+     - 0
+   * - Register path
+     - idle or datagram
+     - host access
+     - free
+     - free
+   * - ``o_prdata``, ``o_pslverr``
+     -
+     -
+     - valid
+     -
+
+A new setup phase can follow in clock 3, so back-to-back transfers take three
+clocks each. ``o_prdata`` is meaningful only with ``o_pready`` high on a read.
+``o_pslverr`` is only ever high together with ``o_pready``.
+
+The datagram engine has priority on the path. A host access that is ready to be
+placed (from its setup clock on) waits one clock for every clock in which the
+datagram engine requests the path. With datagram requests in k consecutive
+clocks, starting in the setup clock, the access phase takes 2 + k clocks, so the
+transfer has 1 + k wait states. A datagram request in a later clock, after the
+host access has been placed, does not delay the transfer. The table shows k = 2.
+
+.. list-table::
+   :header-rows: 1
+   :stub-columns: 1
+
+   * - Clock
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+   * - ``i_psel``, ``i_penable``
+     - 1, 0
+     - 1, 1
+     - 1, 1
+     - 1, 1
+     - 1, 1
+   * - Datagram request
+     - yes
+     - yes
+     - no
+     - any
+     - any
+   * - Register path
+     -
+     - datagram
+     - datagram
+     - host access
+     - datagram or free
+   * - ``o_pready``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+
+The datagram engine uses the path for at most one clock per byte strobe and
+for two clocks after a good frame end. With byte strobes at least two clocks
+apart, as at 100 Mb/s, its longest run is three clocks, so a host
+transfer has at most four wait states. Byte strobes on consecutive clocks can
+hold a host transfer off for as long as they last.
+
+``i_pprot`` is ignored, so every protection level reaches every register.
+``i_paddr[1:0]`` are ignored and the access goes to the 32-bit word at
+``i_paddr[11:2]``. On a write, ``i_pstrb`` selects the bytes that are written.
+A write with every strobe low is still passed to the owning unit, which writes
+no byte. A write-only command register (``LOAD``, ``STEP``) takes an unwritten
+byte as zero.
+
+Errors
+~~~~~~
+
+A transfer ends with ``o_pslverr`` high when no unit maps its word address,
+that is when no register of the register map below sits at that address. Such a
+read returns zero and such a write changes nothing. Nothing else is an error.
+A write to a read-only register, or to a read-only field, is ignored. A
+register of a feature removed by a build parameter is still mapped, reads as
+zero and ignores writes. A low-word write to a 64-bit register is always
+accepted without error, because it is only staged (`64-bit registers`_).
+
+Register path
+~~~~~~~~~~~~~
+
+The host interface places at most one access per clock on the register path,
+from the host or from the datagram engine. Each unit answers the access with
+the 8-byte group that holds the addressed word, and writes the bytes that the
+strobes select at the end of the clock in which the access is on the path.
+
+A datagram access requested in clock n is on the path in clock n + 1, and the
+8-byte group of a datagram read is on the read data to the datagram engine in
+clock n + 2. When the datagram engine and the host address the path in the
+same clock, the datagram access goes first and the host access follows in a
+later clock. A datagram write and a host write to one register that meet in
+this way therefore land in that order, and the host's value stays.
+
+Datagram accesses never touch the host's staging and snapshot registers, and a
+datagram read returns the current value of a 64-bit register, including the
+current fraction for ``SYSTIME_FRAC``. The registers of the host interface
+ignore datagram writes, so a datagram can neither change ``CTRL`` nor clear an
+interrupt.
+
+64-bit registers
+~~~~~~~~~~~~~~~~
+
+A 64-bit register occupies one 8-byte group, with the low word at the lower
+address. The 64-bit registers are ``SYSTIME``, ``LOAD``, ``STEP``, ``OFFSET``,
+``RX0``, ``SYNC0_START``, ``SYNC0_NEXT``, ``SYNC1_NEXT`` and the four LATCH
+timestamps. Other registers are 32 bits wide, even where two of them share a
+group.
+
+Reading. A host read of the low word returns the low word and takes a snapshot
+of the high word in the same clock, tagged with the register. The next host read
+of the high word of that register returns the snapshot and releases it. The
+host interface keeps one snapshot only.
+
+* A high-word read returns the current high word when the snapshot holds
+  another register or none.
+* A low-word read of another 64-bit register replaces the snapshot, so an
+  interleaved read of two 64-bit registers can tear the first one.
+* A second high-word read after the first returns the current high word.
+* A host write to the register between the two reads leaves the snapshot as it
+  was, so the high-word read returns the value from before the write.
+* A low-word read of ``SYSTIME_LO`` also stores the fraction.
+  ``SYSTIME_FRAC`` returns that stored fraction for any number of reads until
+  the next ``SYSTIME_LO`` read, and zero before the first.
+
+Read ``SYSTIME_LO``, then ``SYSTIME_HI`` and ``SYSTIME_FRAC`` in either order,
+to get all 96 bits of one clock. That clock is the one in which the
+``SYSTIME_LO`` read is on the register path, the first clock of its access
+phase when no datagram access delays it. The same low-then-high order gives a consistent
+value for every other 64-bit register.
+
+Writing. A host write of the low word is not passed on. It is staged with its
+byte strobes and tagged with the register, and the transfer completes without
+error. A host write of the high word passes the whole group to the owning unit
+in one access, so the unit sees all 64 bits change at once. That access carries
+the staged low word with its strobes when the staging holds the same register,
+and carries no low-word strobes otherwise. The host interface keeps one staging
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host writes, in order
+     - Outcome
+   * - Low of A, high of A
+     - One access to A with both words and the strobes of both writes. The
+       staging is empty afterwards.
+   * - High of A, nothing staged for A
+     - One access to A with the high word alone. The low bytes of A keep their
+       value, or count as zero in a command register.
+   * - Low of A, high of B
+     - One access to B with its high word alone. The low word of A stays staged
+       for a later high-word write of A.
+   * - Low of A, low of B, high of A
+     - The staged word of A is replaced by that of B, so A receives its high
+       word alone. The staging keeps the word of B.
+   * - Low of A twice, high of A
+     - The second low word and its strobes replace the first.
+   * - Low of A, then reads, 32-bit writes or datagram accesses, high of A
+     - The accesses between leave the staging alone. A receives both words.
+
+A read-only 64-bit register is staged in the same way, so a low-word write to
+it can displace a pending low word of another register. A reset empties the
+staging and the snapshot.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - A datagram access and a host access ready in the same clock
+     - The datagram access is on the path first. The host access follows in
+       the first clock without a datagram request
+   * - A datagram write and a host write of one register in the same clock
+     - The datagram write lands first, so the host value stays
+   * - A datagram commit of ``OFFSET`` between the host's low-word and
+       high-word writes of ``OFFSET``
+     - The commit lands first. The host pair then writes both of its words
+       in one access, and its bytes replace those of the commit
+   * - A unit update of a register in the clock in which a host read of it is
+       on the path
+     - The read returns the value from before the update, and a low-word read
+       snapshots the high word from before the update too
+   * - An interrupt event and a host clear of the same bit in one clock
+     - The bit stays set
+   * - A datagram write and a host write of ``CTRL``, ``IRQ_STATUS`` or
+       ``IRQ_ENABLE``
+     - The datagram write is ignored
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - build
+     - [2:0] ports built (``NUM_PORTS``), [5:4] LATCH inputs built
+       (``NUM_LATCH``), [8] SYNC1 built, [9] fine codes built, [10] holdover
+       built, [11] loop differences built, [23:16] version (0x01), [31:24]
+       magic number (0xDC)
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``SERVO_EN``, the servo may steer the trim, [1] ``REFERENCE``, this
+       node is the reference
+   * - 0x008
+     - ``IRQ_STATUS``
+     - RO, W1C
+     - 0
+     - [14:0] one sticky bit per interrupt source
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [14:0] one enable bit per interrupt source
+   * - 0x020
+     - ``SYSTIME_LO``
+     - RO
+     - 0
+     - System time ns[31:0]
+   * - 0x024
+     - ``SYSTIME_HI``
+     - RO
+     - 0
+     - System time ns[63:32]
+   * - 0x028
+     - ``SYSTIME_FRAC``
+     - RO
+     - 0
+     - System time fraction, 2^-32 ns, stored at the last ``SYSTIME_LO`` read
+
+Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC01_0F24 in the
+default build and 0xDC01_0001 in the minimal build. ``CTRL`` drives the servo,
+the monitor and the datagram engine (sections `Drift servo and monitor`_ and
+`Time-datagram engine`_).
+
+Interrupts
+~~~~~~~~~~
+
+Every interrupt source pulses an event for one clock. The event sets its bit in
+``IRQ_STATUS`` at the end of that clock, and the bit stays set until the host
+writes a one to it. When an event and a clear of the same bit meet in one clock,
+the bit stays set. ``o_irq`` is a register that holds the OR of
+``IRQ_STATUS`` and ``IRQ_ENABLE``. It rises two clocks after the event clock,
+and it is low in the clock after a transfer that clears the last enabled bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Raised by
+   * - 0
+     - ``IRQ_SYNC0``
+     - SYNC generator, SYNC0 pulse
+   * - 1
+     - ``IRQ_SYNC1``
+     - SYNC generator, SYNC1 pulse
+   * - 2
+     - ``IRQ_SYNC_ERR``
+     - SYNC generator, late start, late target or refused configuration
+   * - 3
+     - ``IRQ_SYNC_OVERRUN``
+     - SYNC generator, edge due before an acknowledge
+   * - 4
+     - ``IRQ_RX_DONE``
+     - Port receive latches, armed measurement complete
+   * - 5
+     - ``IRQ_TIME_DIFF``
+     - Datagram engine, time difference applied
+   * - 6
+     - ``IRQ_DG_ERR``
+     - Datagram engine, error status
+   * - 7
+     - ``IRQ_LATCH0``
+     - LATCH unit, new timestamp on input 0
+   * - 8
+     - ``IRQ_LATCH1``
+     - LATCH unit, new timestamp on input 1
+   * - 9
+     - ``IRQ_LATCH_OVERRUN``
+     - LATCH unit, slot overrun
+   * - 10
+     - ``IRQ_LOCK``
+     - Monitor, lock state change
+   * - 11
+     - ``IRQ_PHASE_ALARM``
+     - Monitor, phase alarm
+   * - 12
+     - ``IRQ_FREQ_ALARM``
+     - Monitor, frequency alarm
+   * - 13
+     - ``IRQ_REF_LOST``
+     - Monitor, reference lost
+   * - 14
+     - ``IRQ_STEP``
+     - Time base, a load or step has landed
+
+The unit sections say exactly when each event is raised. A source of a feature
+that is not built never sets its bit.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low, ``o_pready``, ``o_pslverr`` and ``o_irq`` are held low
+in every clock, the first clock of reset included, so no transfer completes
+during reset. The control and interrupt registers clear, and the staging and
+the snapshot are emptied. A transfer whose setup phase falls in the first clock
+after reset completes normally, in three clocks.
+
+A transfer that is still in its access phase when reset is asserted is not
+completed during reset. The host port takes it up again in the first clock after
+reset, as if that clock were its setup phase, and completes it two clocks later.
+A write of such a transfer lands after reset.
+
+Register map
+~~~~~~~~~~~~
+
+Every register of the block, with its owner. Access is RW (read and write), RO
+(read only), WO (write only, reads zero) or W1C (write one to clear). The fields
+are in the owner's section. An address that is not in this table returns an
+error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Owner
+     - Access
+     - Width
+   * - 0x000
+     - ``ID``
+     - Host interface
+     - RO
+     - 32
+   * - 0x004
+     - ``CTRL``
+     - Host interface
+     - RW
+     - 32
+   * - 0x008
+     - ``IRQ_STATUS``
+     - Host interface
+     - RO, W1C
+     - 32
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - Host interface
+     - RW
+     - 32
+   * - 0x020
+     - ``SYSTIME_LO``, ``SYSTIME_HI``
+     - Host interface
+     - RO
+     - 64
+   * - 0x028
+     - ``SYSTIME_FRAC``
+     - Host interface
+     - RO
+     - 32
+   * - 0x030
+     - ``LOAD_LO``, ``LOAD_HI``
+     - Time base
+     - WO
+     - 64
+   * - 0x038
+     - ``STEP_LO``, ``STEP_HI``
+     - Time base
+     - WO
+     - 64
+   * - 0x040
+     - ``TRIM``
+     - Time base
+     - RO
+     - 32
+   * - 0x048
+     - ``DELAY``
+     - Datagram engine
+     - RW
+     - 32
+   * - 0x04C
+     - ``TIME_DIFF``
+     - Datagram engine
+     - RO
+     - 32
+   * - 0x050
+     - ``OFFSET_LO``, ``OFFSET_HI``
+     - Datagram engine
+     - RW
+     - 64
+   * - 0x058
+     - ``DG_STATUS``
+     - Datagram engine
+     - RO, W1C
+     - 32
+   * - 0x05C
+     - ``DG_IGNORED``
+     - Datagram engine
+     - RO, write clears
+     - 32
+   * - 0x060
+     - ``SERVO_STATUS``
+     - Servo and monitor
+     - RO, W1C
+     - 32
+   * - 0x064 to 0x090
+     - ``HOST_TRIM``, ``SERVO_GAIN``, ``TRIM_CLAMP``, ``SLEW_ACQ``,
+       ``SLEW_TRACK``, ``LOCK_THRESH``, ``UNLOCK_THRESH``, ``LOCK_COUNT``,
+       ``REF_TIMEOUT``, ``FREERUN_INTERVAL``, ``PHASE_ALARM``, ``FREQ_ALARM``
+       (one every 4 bytes)
+     - Servo and monitor
+     - RW
+     - 32 each
+   * - 0x100
+     - ``RX_ARM``
+     - Port receive latches
+     - RO, write arms
+     - 32
+   * - 0x104
+     - ``RX_STATUS``
+     - Port receive latches
+     - RO, W1C
+     - 32
+   * - 0x108
+     - ``RX0_LO``, ``RX0_HI``
+     - Port receive latches
+     - RO
+     - 64
+   * - 0x110, 0x114, 0x118
+     - ``RX1``, ``RX2``, ``RX3``
+     - Port receive latches
+     - RO
+     - 32 each
+   * - 0x11C
+     - ``RX_FRAC``
+     - Port receive latches
+     - RO
+     - 32
+   * - 0x120, 0x124, 0x128
+     - ``LOOP1``, ``LOOP2``, ``LOOP3``
+     - Port receive latches
+     - RO
+     - 32 each
+   * - 0x130, 0x134, 0x138
+     - ``FWD1``, ``FWD2``, ``FWD3``
+     - Port receive latches
+     - RW
+     - 32 each
+   * - 0x200
+     - ``SYNC_CTRL``
+     - SYNC generator
+     - RW
+     - 32
+   * - 0x204
+     - ``SYNC_CMD``
+     - SYNC generator
+     - WO
+     - 32
+   * - 0x208
+     - ``SYNC_STATUS``
+     - SYNC generator
+     - RO, W1C
+     - 32
+   * - 0x210
+     - ``SYNC0_START_LO``, ``SYNC0_START_HI``
+     - SYNC generator
+     - RW
+     - 64
+   * - 0x218
+     - ``SYNC0_CYCLE``
+     - SYNC generator
+     - RW
+     - 32
+   * - 0x21C
+     - ``SYNC0_WIDTH``
+     - SYNC generator
+     - RW
+     - 32
+   * - 0x220
+     - ``SYNC1_SHIFT``
+     - SYNC generator
+     - RW
+     - 32
+   * - 0x224
+     - ``SYNC1_DIV``
+     - SYNC generator
+     - RW
+     - 32
+   * - 0x228
+     - ``SYNC0_NEXT_LO``, ``SYNC0_NEXT_HI``
+     - SYNC generator
+     - RO
+     - 64
+   * - 0x230
+     - ``SYNC1_NEXT_LO``, ``SYNC1_NEXT_HI``
+     - SYNC generator
+     - RO
+     - 64
+   * - 0x300
+     - ``LATCH_CTRL``
+     - LATCH unit
+     - RW
+     - 32
+   * - 0x304
+     - ``LATCH_STATUS``
+     - LATCH unit
+     - RO, W1C
+     - 32
+   * - 0x310 to 0x328
+     - ``LATCH0_RISE``, ``LATCH0_FALL``, ``LATCH1_RISE``, ``LATCH1_FALL``
+       (``_LO`` and ``_HI`` each)
+     - LATCH unit
+     - RO
+     - 64 each
+   * - 0x330
+     - ``LATCH_FRAC``
+     - LATCH unit
+     - RO
+     - 32

@@ -1,0 +1,76 @@
+// Otley-DC interrupt aggregator
+
+module odc_irq
+  import odc_pkg::*;
+(
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [NUM_IRQ-1:0] i_event,
+    input  logic [NUM_IRQ-1:0] i_clear,
+    input  logic [NUM_IRQ-1:0] i_enable_mask,
+    input  logic [NUM_IRQ-1:0] i_enable_data,
+    output logic [NUM_IRQ-1:0] o_status,
+    output logic [NUM_IRQ-1:0] o_enable,
+    output logic               o_irq
+);
+
+  logic [NUM_IRQ-1:0] status_r;
+  logic [NUM_IRQ-1:0] status_nxt;
+  logic [NUM_IRQ-1:0] enable_r;
+  logic [NUM_IRQ-1:0] enable_nxt;
+  logic               irq_r;
+  logic               irq_nxt;
+
+  // Keep status sticky, a new event winning over a clear in the same clock
+  assign status_nxt = (status_r & ~i_clear) | i_event;
+
+  // Write enable bits under their byte mask
+  assign enable_nxt = (enable_r & ~i_enable_mask) | (i_enable_data & i_enable_mask);
+
+  // Register the request line
+  assign irq_nxt = |(status_r & enable_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r <= '0;
+      enable_r <= '0;
+      irq_r    <= 1'b0;
+    end else begin
+      status_r <= status_nxt;
+      enable_r <= enable_nxt;
+      irq_r    <= irq_nxt;
+    end
+  end
+
+  assign o_status = status_r;
+  assign o_enable = enable_r;
+
+  // Hold the line low in every clock of reset, the first one included
+  assign o_irq    = irq_r & i_rst_n;
+
+`ifndef SYNTHESIS
+  logic [NUM_IRQ-1:0] event_q;
+  logic               line_q;
+  logic               run_q;
+
+  // Keep last clock's inputs for the checks
+  always_ff @(posedge i_clk) begin
+    event_q <= i_event;
+    line_q  <= |(status_r & enable_r);
+    run_q   <= i_rst_n;
+  end
+
+  a_event_sets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_q |-> &(status_r | ~event_q));
+
+  a_clear_only_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &(status_nxt | ~status_r | i_clear));
+
+  a_irq_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_q |-> o_irq == line_q);
+
+  a_irq_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
+`endif
+
+endmodule

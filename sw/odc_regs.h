@@ -1,0 +1,226 @@
+/* Otley-DC register map */
+
+#ifndef ODC_REGS_H
+#define ODC_REGS_H
+
+/* Register byte offsets */
+#define ODC_REG_ID               0x000u
+#define ODC_REG_CTRL             0x004u
+#define ODC_REG_IRQ_STATUS       0x008u
+#define ODC_REG_IRQ_ENABLE       0x00Cu
+#define ODC_REG_SYSTIME_LO       0x020u
+#define ODC_REG_SYSTIME_HI       0x024u
+#define ODC_REG_SYSTIME_FRAC     0x028u
+#define ODC_REG_LOAD_LO          0x030u
+#define ODC_REG_LOAD_HI          0x034u
+#define ODC_REG_STEP_LO          0x038u
+#define ODC_REG_STEP_HI          0x03Cu
+#define ODC_REG_TRIM             0x040u
+#define ODC_REG_DELAY            0x048u
+#define ODC_REG_TIME_DIFF        0x04Cu
+#define ODC_REG_OFFSET_LO        0x050u
+#define ODC_REG_OFFSET_HI        0x054u
+#define ODC_REG_DG_STATUS        0x058u
+#define ODC_REG_DG_IGNORED       0x05Cu
+#define ODC_REG_SERVO_STATUS     0x060u
+#define ODC_REG_HOST_TRIM        0x064u
+#define ODC_REG_SERVO_GAIN       0x068u
+#define ODC_REG_TRIM_CLAMP       0x06Cu
+#define ODC_REG_SLEW_ACQ         0x070u
+#define ODC_REG_SLEW_TRACK       0x074u
+#define ODC_REG_LOCK_THRESH      0x078u
+#define ODC_REG_UNLOCK_THRESH    0x07Cu
+#define ODC_REG_LOCK_COUNT       0x080u
+#define ODC_REG_REF_TIMEOUT      0x084u
+#define ODC_REG_FREERUN_INTERVAL 0x088u
+#define ODC_REG_PHASE_ALARM      0x08Cu
+#define ODC_REG_FREQ_ALARM       0x090u
+#define ODC_REG_RX_ARM           0x100u
+#define ODC_REG_RX_STATUS        0x104u
+#define ODC_REG_RX0_LO           0x108u
+#define ODC_REG_RX0_HI           0x10Cu
+#define ODC_REG_RX1              0x110u
+#define ODC_REG_RX2              0x114u
+#define ODC_REG_RX3              0x118u
+#define ODC_REG_RX_FRAC          0x11Cu
+#define ODC_REG_LOOP1            0x120u
+#define ODC_REG_LOOP2            0x124u
+#define ODC_REG_LOOP3            0x128u
+#define ODC_REG_FWD1             0x130u
+#define ODC_REG_FWD2             0x134u
+#define ODC_REG_FWD3             0x138u
+#define ODC_REG_SYNC_CTRL        0x200u
+#define ODC_REG_SYNC_CMD         0x204u
+#define ODC_REG_SYNC_STATUS      0x208u
+#define ODC_REG_SYNC0_START_LO   0x210u
+#define ODC_REG_SYNC0_START_HI   0x214u
+#define ODC_REG_SYNC0_CYCLE      0x218u
+#define ODC_REG_SYNC0_WIDTH      0x21Cu
+#define ODC_REG_SYNC1_SHIFT      0x220u
+#define ODC_REG_SYNC1_DIV        0x224u
+#define ODC_REG_SYNC0_NEXT_LO    0x228u
+#define ODC_REG_SYNC0_NEXT_HI    0x22Cu
+#define ODC_REG_SYNC1_NEXT_LO    0x230u
+#define ODC_REG_SYNC1_NEXT_HI    0x234u
+#define ODC_REG_LATCH_CTRL       0x300u
+#define ODC_REG_LATCH_STATUS     0x304u
+#define ODC_REG_LATCH0_RISE_LO   0x310u
+#define ODC_REG_LATCH0_RISE_HI   0x314u
+#define ODC_REG_LATCH0_FALL_LO   0x318u
+#define ODC_REG_LATCH0_FALL_HI   0x31Cu
+#define ODC_REG_LATCH1_RISE_LO   0x320u
+#define ODC_REG_LATCH1_RISE_HI   0x324u
+#define ODC_REG_LATCH1_FALL_LO   0x328u
+#define ODC_REG_LATCH1_FALL_HI   0x32Cu
+#define ODC_REG_LATCH_FRAC       0x330u
+
+/*
+ * A 64-bit register is read low word first, which snapshots the high word, and
+ * written low word first, which stages it until the high-word write.
+ * LOAD and STEP are write-only commands that act on the high-word write.
+ * TRIM is the applied trim, signed, in 2^-32 ns per clock.
+ * DELAY, TIME_DIFF, LOOPk and FWDk hold {ns[23:0], frac[7:0]} in 2^-8 ns,
+ * TIME_DIFF and LOOPk signed.
+ */
+
+/* ID */
+#define ODC_ID_PORTS_SHIFT       0u
+#define ODC_ID_PORTS_MASK        0x00000007u
+#define ODC_ID_LATCHES_SHIFT     4u
+#define ODC_ID_LATCHES_MASK      0x00000030u
+#define ODC_ID_SYNC1             0x00000100u
+#define ODC_ID_FINE              0x00000200u
+#define ODC_ID_HOLDOVER          0x00000400u
+#define ODC_ID_LOOP_DIFF         0x00000800u
+#define ODC_ID_VERSION_SHIFT     16u
+#define ODC_ID_VERSION_MASK      0x00FF0000u
+#define ODC_ID_MAGIC_SHIFT       24u
+#define ODC_ID_MAGIC_MASK        0xFF000000u
+#define ODC_ID_MAGIC             0xDCu
+#define ODC_ID_VERSION           0x01u
+
+/* CTRL */
+#define ODC_CTRL_SERVO_EN        0x00000001u
+#define ODC_CTRL_REFERENCE       0x00000002u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ODC_IRQ_SYNC0            (1u << 0)
+#define ODC_IRQ_SYNC1            (1u << 1)
+#define ODC_IRQ_SYNC_ERR         (1u << 2)
+#define ODC_IRQ_SYNC_OVERRUN     (1u << 3)
+#define ODC_IRQ_RX_DONE          (1u << 4)
+#define ODC_IRQ_TIME_DIFF        (1u << 5)
+#define ODC_IRQ_DG_ERR           (1u << 6)
+#define ODC_IRQ_LATCH0           (1u << 7)
+#define ODC_IRQ_LATCH1           (1u << 8)
+#define ODC_IRQ_LATCH_OVERRUN    (1u << 9)
+#define ODC_IRQ_LOCK             (1u << 10)
+#define ODC_IRQ_PHASE_ALARM      (1u << 11)
+#define ODC_IRQ_FREQ_ALARM       (1u << 12)
+#define ODC_IRQ_REF_LOST         (1u << 13)
+#define ODC_IRQ_STEP             (1u << 14)
+#define ODC_IRQ_ALL              0x00007FFFu
+
+/* DG_STATUS */
+#define ODC_DG_NOT_READY         0x00000001u
+#define ODC_DG_SPACING           0x00000002u
+#define ODC_DG_BAD_FRAME         0x00000004u
+#define ODC_DG_ABORT             0x00000008u
+#define ODC_DG_PARTIAL           0x00000010u
+#define ODC_DG_STALE             0x00000020u
+#define ODC_DG_RANGE             0x00000040u
+#define ODC_DG_IGNORED_BIT       0x00000080u
+
+/* DG_IGNORED, a host write clears it */
+#define ODC_DG_IGNORED_MASK      0x0000FFFFu
+
+/* RX_ARM, a write of any byte arms */
+#define ODC_RX_ARM_ARMED         0x00000001u
+#define ODC_RX_ARM_PENDING       0x00000002u
+
+/* RX_STATUS */
+#define ODC_RX_DONE              0x00000001u
+#define ODC_RX_INVALID           0x00000002u
+#define ODC_RX_OVERRUN           0x00000004u
+#define ODC_RX_ARM_LOST          0x00000008u
+#define ODC_RX_VALID_SHIFT       8u
+#define ODC_RX_VALID_MASK        0x00000F00u
+#define ODC_RX_VALID(port)       (1u << (8u + (port)))
+#define ODC_RX_LOOP_RANGE_MASK   0x0000E000u
+#define ODC_RX_LOOP_RANGE(port)  (1u << (12u + (port)))
+
+/* RX_FRAC, one 8-bit fraction per port */
+#define ODC_RX_FRAC_SHIFT(port)  (8u * (port))
+#define ODC_RX_FRAC_MASK         0xFFu
+
+/* SERVO_STATUS */
+#define ODC_SERVO_STATE_SHIFT    0u
+#define ODC_SERVO_STATE_MASK     0x00000003u
+#define ODC_SERVO_STATE_FREERUN  0u
+#define ODC_SERVO_STATE_ACQUIRE  1u
+#define ODC_SERVO_STATE_TRACK    2u
+#define ODC_SERVO_STATE_HOLDOVER 3u
+#define ODC_SERVO_PHASE_ALARM    0x00000010u
+#define ODC_SERVO_FREQ_ALARM     0x00000020u
+#define ODC_SERVO_REF_LOST       0x00000040u
+
+/* SERVO_GAIN, signed 5-bit shift counts */
+#define ODC_GAIN_ACQ_P_SHIFT     0u
+#define ODC_GAIN_ACQ_I_SHIFT     8u
+#define ODC_GAIN_TRACK_P_SHIFT   16u
+#define ODC_GAIN_TRACK_I_SHIFT   24u
+#define ODC_GAIN_FIELD_MASK      0x1Fu
+
+/* TRIM_CLAMP, SLEW_ACQ and SLEW_TRACK */
+#define ODC_TRIM_FIELD_MASK      0x007FFFFFu
+#define ODC_TRIM_CLAMP_MAX       4026531u
+
+/* LOCK_COUNT */
+#define ODC_LOCK_COUNT_MASK      0x0000FFFFu
+
+/* SYNC_CTRL */
+#define ODC_SYNC_ACT0            0x00000001u
+#define ODC_SYNC_ACT1            0x00000002u
+#define ODC_SYNC_MODE_SHIFT      2u
+#define ODC_SYNC_MODE_MASK       0x0000000Cu
+#define ODC_SYNC_MODE_CYCLIC     0u
+#define ODC_SYNC_MODE_SINGLE     1u
+#define ODC_SYNC_MODE_ACK        2u
+
+/* SYNC_CMD */
+#define ODC_SYNC_CMD_UPDATE      0x00000001u
+#define ODC_SYNC_CMD_ACK0        0x00000002u
+#define ODC_SYNC_CMD_ACK1        0x00000004u
+
+/* SYNC_STATUS */
+#define ODC_SYNC_RUN0            0x00000001u
+#define ODC_SYNC_RUN1            0x00000002u
+#define ODC_SYNC_UPDATE_PENDING  0x00000004u
+#define ODC_SYNC_START_LATE      0x00000100u
+#define ODC_SYNC_CFG_ERR         0x00000200u
+#define ODC_SYNC_LATE0           0x00000400u
+#define ODC_SYNC_LATE1           0x00000800u
+#define ODC_SYNC_OVERRUN0        0x00001000u
+#define ODC_SYNC_OVERRUN1        0x00002000u
+
+/* SYNC0_WIDTH and SYNC1_DIV */
+#define ODC_SYNC0_WIDTH_MASK     0x0003FFFFu
+#define ODC_SYNC1_DIV_MASK       0x0000FFFFu
+
+/* LATCH_CTRL */
+#define ODC_LATCH_CONT0          0x00000001u
+#define ODC_LATCH_CONT1          0x00000002u
+#define ODC_LATCH_ARM0           0x00000100u
+#define ODC_LATCH_ARM1           0x00000200u
+
+/* LATCH_STATUS, slots 0 to 3 are input 0 rise, input 0 fall, input 1 rise, input 1 fall */
+#define ODC_LATCH_NEW_SHIFT      0u
+#define ODC_LATCH_NEW_MASK       0x0000000Fu
+#define ODC_LATCH_OVERRUN_SHIFT  4u
+#define ODC_LATCH_OVERRUN_MASK   0x000000F0u
+
+/* LATCH_FRAC, one 8-bit fraction per slot */
+#define ODC_LATCH_FRAC_SHIFT(slot) (8u * (slot))
+#define ODC_LATCH_FRAC_MASK      0xFFu
+
+#endif /* ODC_REGS_H */
