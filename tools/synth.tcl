@@ -1,10 +1,12 @@
 # Otley-DC synthesis at the ASAP7 slow corner
 #
-# Words: build name, file list, constraints, output folder.
+# Words: build name, file list, constraints, output folder, and "flat" or "units".
+# The flat run gives the figures that count. The units run keeps each unit as a module of its own to count
+# cells per unit, which adds buffers at the kept borders and stops optimisation across them.
 
-lassign $argv build file_list sdc_file out_dir
-if {$out_dir eq ""} {
-  puts "usage: synth.tcl BUILD FILE_LIST SDC OUT_DIR"
+lassign $argv build file_list sdc_file out_dir mode
+if {$mode ni {flat units}} {
+  puts "usage: synth.tcl BUILD FILE_LIST SDC OUT_DIR flat|units"
   exit 1
 }
 
@@ -44,7 +46,8 @@ set files {}
 set params {}
 expand_list $file_list files params
 
-# Read the design, one kept module per unit so cells count per unit
+# Read the design
+# Kept units are named by patterns, so a unit that the build leaves out passes with a warning.
 set read_args [list -top odc_top]
 foreach param $params {
   lappend read_args -parameter $param
@@ -54,17 +57,19 @@ set units {}
 foreach file $files {
   set module [file rootname [file tail $file]]
   if {$module ni {odc_pkg odc_top}} {
-    lappend units $module
+    lappend units ${module}*
   }
 }
-set_keep_hierarchy -ports {*}$units
+if {$mode eq "units"} {
+  set_keep_hierarchy -ports {*}$units
+}
 link_design odc_top
 read_sdc $sdc_file
 
 # Build and report
 synthesize
-puts "synthesis of the $build build"
+puts "synthesis of the $build build ($mode)"
 report_results
-report_results > $out_dir/results.txt
-report_cell_usage > $out_dir/cells.txt
-write_netlist $out_dir/odc_top_$build.v
+report_results > $out_dir/results_$mode.txt
+report_cell_usage > $out_dir/cells_$mode.txt
+write_netlist $out_dir/odc_top_${build}_$mode.v
