@@ -39,7 +39,9 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
-	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$*
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* flat
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* units
+	syn/synth_summary.sh $(BUILD_DIR)/synth/$*
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,14 +1,14 @@
-# Otley-DC timing constraints
+# Otley-DC timing constraints (ASAP7 library units: ps)
 
 # Clock, 533.33 MHz
-set clock_period 1.875
+set clock_period 1875
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 0.05 [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks clk]
 
 # Data inputs and outputs, with separate minimum and maximum delays
 # The reset is left out before placement because it is unbuffered until then.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
-set_input_delay -clock clk -max 0.40 $data_inputs
-set_input_delay -clock clk -min 0.05 $data_inputs
-set_output_delay -clock clk -max 0.40 [all_outputs]
-set_output_delay -clock clk -min 0.05 [all_outputs]
+set_input_delay -clock clk -max 400 $data_inputs
+set_input_delay -clock clk -min 50 $data_inputs
+set_output_delay -clock clk -max 400 [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
