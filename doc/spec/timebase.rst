@@ -1,0 +1,140 @@
+Time base
+---------
+
+The time base holds the system time, a 64-bit count of nanoseconds with a
+32-bit fraction in units of 2^-32 ns. Every other unit takes the time straight
+from its register, so no adder sits between the time and its readers. All 96
+bits change at one clock edge, so no reader ever sees a value that is half old
+and half new. You read the time through ``SYSTIME_LO``, ``SYSTIME_HI`` and
+``SYSTIME_FRAC`` (section `Host interface`_), and you change it in three ways:
+a load of an absolute time, a host step by a signed amount, and an offset
+step, which the time-datagram engine requests when ``OFFSET`` changes.
+
+In this section T(k) is the system time in clock k, which is time(E) for the
+edge E that ends clock k (section `Time of a clock edge`_). Arithmetic on the
+nanoseconds is modulo 2^64, so a step can wrap the time.
+
+Increment and trim
+~~~~~~~~~~~~~~~~~~
+
+In every clock without a landing request the time advances by the increment:
+
+.. code-block:: none
+
+   T(k+1) = T(k) + 1 ns + (0xE000_0000 + trim(k-1)) * 2^-32 ns
+
+trim(k-1) is the signed trim that the servo presented in clock k-1. The time
+base registers the trim together with the nominal fraction, so a new trim
+first advances the time from clock k+1 to clock k+2 when it is presented in
+clock k. The servo keeps the trim within ±4,026,531 (500 ppm), and the time
+base relies on that without clamping it again. ``TRIM`` reads the trim that is
+used for the increment in the clock of the read. Until the servo is built the
+trim is zero and the time advances by exactly 1.875 ns per clock.
+
+Load, step and offset step
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``LOAD`` and ``STEP`` are write-only 64-bit command registers. Write the low
+word first and the high word second. The host interface holds the low word and
+passes both words on with the high-word write, so the time base sees one
+64-bit request (section `Host interface`_). The request is made by a high-word
+write with at least one byte strobe set. A byte that was not written in the
+pair of writes counts as zero, and a high-word write with every strobe low
+requests nothing.
+
+A request reaches the time base in clock c, which is the clock in which the
+write is on the register path (for an APB write without wait states, the
+first clock of its access phase) or the clock in which the sequencer delivers
+the ``JOB_OFS`` result. It lands at the edge that ends clock c+2, and the time
+in clock c+3 is the first to show it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Request in clock c
+     - Time in clock c+3
+   * - Load of L
+     - T(c+3) = L ns with a fraction of zero
+   * - Host step by D (signed)
+     - T(c+3) = T(c+2) + increment + D ns
+   * - Offset step by D (signed)
+     - T(c+3) = T(c+2) + increment + D ns
+
+The increment is the one of clock c+2 from `Increment and trim`_. The offset
+step D is the new ``OFFSET`` minus the offset in force, as the sequencer
+computes it (section `Time-datagram engine`_), so writing the offset in force
+again steps by zero.
+
+A load always lands, including a load of zero. A step of zero, from the host
+or from the offset, is dropped. The time then advances by the increment alone,
+no step strobe is raised, and nothing that a step would disarm or discard is
+touched.
+
+Colliding requests
+~~~~~~~~~~~~~~~~~~
+
+The time base has no queue and never waits. Every request lands exactly three
+clocks after it arrives, whatever else is in flight, so requests of different
+clocks land in the order in which they arrived, at most one landing per clock.
+Only a host request and an offset step that arrive in the same clock land at
+the same edge. They land together, host first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Requests in clock c
+     - Time in clock c+3
+   * - Load of L and offset step by D
+     - T(c+3) = (L + D) ns with a fraction of zero
+   * - Host step by H and offset step by D
+     - T(c+3) = T(c+2) + increment + (H + D) ns
+
+A pair lands, and raises one step strobe, when either of its parts is a load or
+a step other than zero, even if the two steps cancel. A pair of zero steps is
+dropped.
+
+Step strobe
+~~~~~~~~~~~
+
+The time base raises its step strobe for exactly one clock, clock c+3, in
+which the time first shows a landed load or step. The SYNC generator, the port
+latches, the datagram engine and the monitor react to it in that clock as their
+sections describe, and it pulses the ``IRQ_STEP`` event.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low the time is held at zero, the applied trim is zero and
+no request is accepted. A reset drops every request that has not landed. In
+the first clock after reset the time is zero, and it has advanced by one
+increment in the clock after that. A request in the first clock after reset
+lands three clocks later as usual.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x030, 0x034
+     - ``LOAD_LO``, ``LOAD_HI``
+     - WO, 64-bit
+     - 0
+     - New system time in ns. Reads zero.
+   * - 0x038, 0x03C
+     - ``STEP_LO``, ``STEP_HI``
+     - WO, 64-bit
+     - 0
+     - Signed step in ns. Reads zero.
+   * - 0x040
+     - ``TRIM``
+     - RO
+     - 0
+     - Applied trim, signed, in 2^-32 ns per clock

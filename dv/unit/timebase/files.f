@@ -1,0 +1,3 @@
+rtl/odc_pkg.sv
+rtl/odc_timebase.sv
+dv/unit/timebase/tb_timebase.sv

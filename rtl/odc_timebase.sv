@@ -1,0 +1,255 @@
+// Otley-DC time base
+
+module odc_timebase
+  import odc_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  reg_req_t                 i_reg_req,
+    output reg_rsp_t                 o_reg_rsp,
+    input  logic signed [TRIM_W-1:0] i_trim,
+    input  seq_res_t                 i_seq_res,
+    output systime_t                 o_time,
+    output logic                     o_step
+);
+
+  localparam int WORD_W = 32;
+  localparam int BYTES = NS_W / 8;
+  localparam logic [WORD_W-1:0] ONE_NS = 1;
+
+  // Register decode
+  logic                     load_group;
+  logic                     step_group;
+  logic                     trim_word;
+  logic        [  NS_W-1:0] write_mask;
+  logic                     host_commit;
+  logic                     host_load;
+  logic                     host_step;
+  logic        [  NS_W-1:0] host_value;
+  logic                     offset_step;
+  logic        [  NS_W-1:0] offset_value;
+
+  // Staged addend
+  logic        [  NS_W-1:0] host_addend;
+  logic        [  NS_W-1:0] offset_addend;
+  logic                     addend_carry_in;
+  logic        [WORD_W-1:0] addend_lo;
+  logic                     addend_lo_carry;
+  logic        [WORD_W-1:0] addend_hi;
+  logic                     request_valid;
+  logic                     stage_valid_r;
+  logic                     stage_load_r;
+  logic        [  NS_W-1:0] stage_addend_r;
+  logic                     stage_carry_r;
+
+  // Landing candidates
+  logic        [WORD_W-1:0] cand_base;
+  logic        [WORD_W-1:0] cand_sum;
+  logic        [WORD_W-1:0] cand_sum_inc;
+  logic                     cand_carry;
+  logic                     land_r;
+  logic                     land_load_r;
+  logic        [WORD_W-1:0] land_hi_nxt;
+  logic        [WORD_W-1:0] land_hi_r;
+  logic        [WORD_W-1:0] addend_lo_nxt;
+  logic        [WORD_W-1:0] addend_lo_r;
+
+  // Time registers
+  logic        [FRAC_W-1:0] frac_r;
+  logic        [WORD_W-1:0] ns_lo_r;
+  logic        [WORD_W-1:0] ns_hi_r;
+  logic        [WORD_W-1:0] ns_hi_inc_r;
+  logic        [FRAC_W-1:0] inc_frac_r;
+  logic signed [TRIM_W-1:0] applied_trim;
+
+  // Tick datapath
+  logic                     frac_carry;
+  logic        [FRAC_W-1:0] frac_sum;
+  logic                     lo_carry_base;
+  logic        [WORD_W-1:0] lo_sum_base;
+  logic                     lo_carry_inc;
+  logic        [WORD_W-1:0] lo_sum_inc;
+  logic                     lo_carry;
+  logic        [WORD_W-1:0] hi_base;
+  logic        [WORD_W-1:0] hi_base_inc;
+  logic        [WORD_W-1:0] hi_base_inc2;
+  logic        [FRAC_W-1:0] frac_nxt;
+  logic        [WORD_W-1:0] ns_lo_nxt;
+  logic        [WORD_W-1:0] ns_hi_nxt;
+  logic        [WORD_W-1:0] ns_hi_inc_nxt;
+  logic                     step_r;
+
+  // Decode register groups
+  assign load_group = (i_reg_req.addr[11:3] == REG_LOAD_LO[11:3]);
+  assign step_group = (i_reg_req.addr[11:3] == REG_STEP_LO[11:3]);
+  assign trim_word = (i_reg_req.addr == REG_TRIM[11:2]);
+
+  // Answer register reads
+  assign o_reg_rsp.hit = load_group | step_group | trim_word;
+  assign o_reg_rsp.rdata = trim_word ? {{WORD_W{1'b0}}, applied_trim} : '0;
+
+  // Take unwritten bytes as zero
+  for (genvar b = 0; b < BYTES; b++) begin : g_write_mask
+    assign write_mask[8*b+:8] = {8{i_reg_req.wstrb[b]}};
+  end
+
+  // Commit on a write that carries the high word
+  assign host_commit = i_reg_req.wr & (|i_reg_req.wstrb[7:4]);
+  assign host_load = host_commit & load_group;
+  assign host_step = host_commit & step_group;
+  assign host_value = i_reg_req.wdata & write_mask;
+
+  // Offset step result
+  assign offset_step = i_seq_res.valid & i_seq_res.last & (i_seq_res.job == JOB_OFS);
+  assign offset_value = i_seq_res.value[TS_W-1:TS_FRAC_W];
+
+  // Drop steps of zero, a load always lands
+  assign request_valid = host_load | (host_step & (|host_value)) | (offset_step & (|offset_value));
+
+  // Form addend S = host value + offset step (+ 1 ns unless a load)
+  assign host_addend = (host_load | host_step) ? host_value : '0;
+  assign offset_addend = offset_step ? offset_value : '0;
+  assign addend_carry_in = ~host_load;
+  assign {addend_lo_carry, addend_lo} = {1'b0, host_addend[WORD_W-1:0]}
+      + {1'b0, offset_addend[WORD_W-1:0]} + {{WORD_W{1'b0}}, addend_carry_in};
+  assign addend_hi = host_addend[NS_W-1:WORD_W] + offset_addend[NS_W-1:WORD_W];
+
+  // Stage the addend
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+      stage_load_r  <= 1'b0;
+    end else begin
+      stage_valid_r <= request_valid;
+      stage_load_r  <= host_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_addend_r <= {addend_hi, addend_lo};
+    stage_carry_r  <= addend_lo_carry;
+  end
+
+  // Pick the upper word candidates of this tick
+  assign hi_base = land_r ? land_hi_r : ns_hi_r;
+  assign hi_base_inc = land_r ? land_hi_r + ONE_NS : ns_hi_inc_r;
+  assign hi_base_inc2 = land_r ? land_hi_r + 32'd2 : ns_hi_inc_r + ONE_NS;
+
+  // Fraction carry picks the nanosecond sum
+  assign {frac_carry, frac_sum} = {1'b0, frac_r} + {1'b0, inc_frac_r};
+  assign {lo_carry_base, lo_sum_base} = {1'b0, ns_lo_r} + {1'b0, addend_lo_r};
+  assign {lo_carry_inc, lo_sum_inc} = {1'b0, ns_lo_r} + {1'b0, addend_lo_r} + 33'd1;
+  assign lo_carry = ~land_load_r & (frac_carry ? lo_carry_inc : lo_carry_base);
+
+  // Low word carry picks the upper word
+  assign frac_nxt = land_load_r ? '0 : frac_sum;
+  assign ns_lo_nxt = land_load_r ? addend_lo_r : (frac_carry ? lo_sum_inc : lo_sum_base);
+  assign ns_hi_nxt = lo_carry ? hi_base_inc : hi_base;
+  assign ns_hi_inc_nxt = lo_carry ? hi_base_inc2 : hi_base_inc;
+
+  // Prepare the upper candidates from the word this tick leaves. The low
+  // addend's carry enters here, a load starts from zero, and the carry of this
+  // tick moves the candidate up by one.
+  assign cand_base = stage_load_r ? '0 : hi_base;
+  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + {31'b0, stage_carry_r};
+  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W]
+      + {30'b0, stage_carry_r, ~stage_carry_r};
+  assign cand_carry = lo_carry & ~stage_load_r;
+
+  assign land_hi_nxt = cand_carry ? cand_sum_inc : cand_sum;
+  assign addend_lo_nxt = stage_valid_r ? stage_addend_r[WORD_W-1:0] : ONE_NS;
+
+  // Land the staged request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_r      <= 1'b0;
+      land_load_r <= 1'b0;
+      addend_lo_r <= ONE_NS;
+      step_r      <= 1'b0;
+    end else begin
+      land_r      <= stage_valid_r;
+      land_load_r <= stage_valid_r & stage_load_r;
+      addend_lo_r <= addend_lo_nxt;
+      step_r      <= land_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    land_hi_r <= land_hi_nxt;
+  end
+
+  // Advance the time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frac_r      <= '0;
+      ns_lo_r     <= '0;
+      ns_hi_r     <= '0;
+      ns_hi_inc_r <= ONE_NS;
+    end else begin
+      frac_r      <= frac_nxt;
+      ns_lo_r     <= ns_lo_nxt;
+      ns_hi_r     <= ns_hi_nxt;
+      ns_hi_inc_r <= ns_hi_inc_nxt;
+    end
+  end
+
+  // Register the trimmed increment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_frac_r <= NOMINAL_FRAC;
+    end else begin
+      inc_frac_r <= NOMINAL_FRAC + $unsigned(i_trim);
+    end
+  end
+
+  assign applied_trim = $signed(inc_frac_r - NOMINAL_FRAC);
+
+  // Reads have no side effect and an offset result carries no flags, so these
+  // input bits are left unused on purpose
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg, i_seq_res.sel, i_seq_res.flag};
+
+  assign o_time.ns     = {ns_hi_r, ns_lo_r};
+  assign o_time.frac   = frac_r;
+  assign o_step        = step_r;
+
+`ifndef SYNTHESIS
+  logic [NS_W+FRAC_W-1:0] time_now;
+  logic [NS_W+FRAC_W-1:0] time_expected_r;
+  logic                   running_r;
+
+  // Expect one increment per clock
+  assign time_now = {o_time.ns, o_time.frac};
+
+  always_ff @(posedge i_clk) begin
+    time_expected_r <= time_now + {{WORD_W{1'b0}}, ONE_NS, inc_frac_r};
+    running_r       <= i_rst_n;
+  end
+
+  trim_in_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_trim <= TRIM_CLAMP_MAX) && (i_trim >= -TRIM_CLAMP_MAX));
+
+  applied_trim_in_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (applied_trim <= TRIM_CLAMP_MAX) && (applied_trim >= -TRIM_CLAMP_MAX));
+
+  step_only_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> $past(request_valid, 3));
+
+  request_lands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_valid |-> ##3 o_step);
+
+  steady_increment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    running_r && !o_step |-> time_now == time_expected_r);
+
+  upper_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_hi_inc_r == ns_hi_r + ONE_NS);
+
+  addend_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !land_r |-> addend_lo_r == ONE_NS);
+`endif
+
+endmodule
