@@ -3,214 +3,220 @@
 module odc_top
   import odc_pkg::*;
 #(
-  parameter int NUM_PORTS = 4,
-  parameter bit SYNC1_EN = 1'b1,
-  parameter int NUM_LATCH = 2,
-  parameter bit FINE_EN = 1'b1,
-  parameter bit HOLDOVER_EN = 1'b1,
-  parameter bit LOOP_DIFF_EN = 1'b1
+    parameter int NUM_PORTS = 4,
+    parameter bit SYNC1_EN = 1'b1,
+    parameter int NUM_LATCH = 2,
+    parameter bit FINE_EN = 1'b1,
+    parameter bit HOLDOVER_EN = 1'b1,
+    parameter bit LOOP_DIFF_EN = 1'b1
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
-  input  logic                      i_psel,
-  input  logic                      i_penable,
-  input  logic                      i_pwrite,
-  input  logic [11:0]               i_paddr,
-  input  logic [31:0]               i_pwdata,
-  input  logic [3:0]                i_pstrb,
-  input  logic [2:0]                i_pprot,
-  output logic [31:0]               o_prdata,
-  output logic                      o_pready,
-  output logic                      o_pslverr,
-  output logic                      o_irq,
-  input  logic [MAX_PORTS-1:0]      i_sof_valid,
-  input  logic [MAX_PORTS-1:0][3:0] i_sof_phase,
-  input  logic                      i_dg_valid,
-  input  logic [11:0]               i_dg_addr,
-  input  logic                      i_dg_read,
-  input  logic                      i_dg_write,
-  input  logic [7:0]                i_dg_wdata,
-  output logic [7:0]                o_dg_rdata,
-  output logic                      o_dg_rvalid,
-  input  logic                      i_dg_frame_end,
-  input  logic                      i_dg_frame_ok,
-  output logic                      o_sync0,
-  output logic [3:0]                o_sync0_fine,
-  output logic                      o_sync1,
-  output logic [3:0]                o_sync1_fine,
-  input  logic [MAX_LATCH-1:0]      i_latch,
-  input  logic [MAX_LATCH-1:0][3:0] i_latch_fine
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_psel,
+    input  logic                      i_penable,
+    input  logic                      i_pwrite,
+    input  logic [         11:0]      i_paddr,
+    input  logic [         31:0]      i_pwdata,
+    input  logic [          3:0]      i_pstrb,
+    input  logic [          2:0]      i_pprot,
+    output logic [         31:0]      o_prdata,
+    output logic                      o_pready,
+    output logic                      o_pslverr,
+    output logic                      o_irq,
+    input  logic [MAX_PORTS-1:0]      i_sof_valid,
+    input  logic [MAX_PORTS-1:0][3:0] i_sof_phase,
+    input  logic                      i_dg_valid,
+    input  logic [         11:0]      i_dg_addr,
+    input  logic                      i_dg_read,
+    input  logic                      i_dg_write,
+    input  logic [          7:0]      i_dg_wdata,
+    output logic [          7:0]      o_dg_rdata,
+    output logic                      o_dg_rvalid,
+    input  logic                      i_dg_frame_end,
+    input  logic                      i_dg_frame_ok,
+    output logic                      o_sync0,
+    output logic [          3:0]      o_sync0_fine,
+    output logic                      o_sync1,
+    output logic [          3:0]      o_sync1_fine,
+    input  logic [MAX_LATCH-1:0]      i_latch,
+    input  logic [MAX_LATCH-1:0][3:0] i_latch_fine
 );
 
   // Shared register path
-  reg_req_t                  reg_req;
-  reg_rsp_t [NUM_SLAVES-1:0] reg_rsp;
-  reg_req_t                  dg_reg_req;
-  logic [63:0]               dg_reg_rdata;
-  ctrl_t                     ctrl;
+  reg_req_t                     reg_req;
+  reg_rsp_t    [NUM_SLAVES-1:0] reg_rsp;
+  reg_req_t                     dg_reg_req;
+  logic        [          63:0] dg_reg_rdata;
+  ctrl_t                        ctrl;
 
   // Time and steps
-  systime_t                  sys_time;
-  logic                      time_step;
-  logic signed [TRIM_W-1:0]  trim;
+  systime_t                     sys_time;
+  logic                         time_step;
+  logic signed [    TRIM_W-1:0] trim;
 
   // Sequencer
-  logic [NUM_JOBS-1:0]       seq_req;
-  logic [NUM_JOBS-1:0]       seq_gnt;
-  seq_opnd_t [NUM_JOBS-1:0]  seq_opnd;
-  seq_res_t                  seq_res;
+  logic        [  NUM_JOBS-1:0] seq_req;
+  logic        [  NUM_JOBS-1:0] seq_gnt;
+  seq_opnd_t   [  NUM_JOBS-1:0] seq_opnd;
+  seq_res_t                     seq_res;
 
   // Datagram engine to ports
-  logic [31:0]               delay;
-  logic [63:0]               offset;
-  logic                      tdiff_valid;
-  logic [31:0]               tdiff;
+  logic        [          31:0] delay;
+  logic        [          63:0] offset;
+  logic                         tdiff_valid;
+  logic        [          31:0] tdiff;
 
   // Interrupt events
-  logic [NUM_IRQ-1:0]        irq_event;
+  logic        [   NUM_IRQ-1:0] irq_event;
 
   // Host interface
   odc_regs #(
-    .NUM_PORTS   (NUM_PORTS),
-    .SYNC1_EN    (SYNC1_EN),
-    .NUM_LATCH   (NUM_LATCH),
-    .FINE_EN     (FINE_EN),
-    .HOLDOVER_EN (HOLDOVER_EN),
-    .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .NUM_PORTS   (NUM_PORTS),
+      .SYNC1_EN    (SYNC1_EN),
+      .NUM_LATCH   (NUM_LATCH),
+      .FINE_EN     (FINE_EN),
+      .HOLDOVER_EN (HOLDOVER_EN),
+      .LOOP_DIFF_EN(LOOP_DIFF_EN)
   ) u_regs (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_psel      (i_psel),
-    .i_penable   (i_penable),
-    .i_pwrite    (i_pwrite),
-    .i_paddr     (i_paddr),
-    .i_pwdata    (i_pwdata),
-    .i_pstrb     (i_pstrb),
-    .i_pprot     (i_pprot),
-    .o_prdata    (o_prdata),
-    .o_pready    (o_pready),
-    .o_pslverr   (o_pslverr),
-    .i_dg_req    (dg_reg_req),
-    .o_dg_rdata  (dg_reg_rdata),
-    .o_reg_req   (reg_req),
-    .i_reg_rsp   (reg_rsp),
-    .i_time      (sys_time),
-    .i_irq_event (irq_event),
-    .o_ctrl      (ctrl),
-    .o_irq       (o_irq)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .i_pprot    (i_pprot),
+      .o_prdata   (o_prdata),
+      .o_pready   (o_pready),
+      .o_pslverr  (o_pslverr),
+      .i_dg_req   (dg_reg_req),
+      .o_dg_rdata (dg_reg_rdata),
+      .o_reg_req  (reg_req),
+      .i_reg_rsp  (reg_rsp),
+      .i_time     (sys_time),
+      .i_irq_event(irq_event),
+      .o_ctrl     (ctrl),
+      .o_irq      (o_irq)
   );
 
   // Time base
   odc_timebase u_timebase (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_reg_req(reg_req),
-    .o_reg_rsp(reg_rsp[SLV_TIMEBASE]),
-    .i_trim   (trim),
-    .i_seq_res(seq_res),
-    .o_time   (sys_time),
-    .o_step   (time_step)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_reg_req(reg_req),
+      .o_reg_rsp(reg_rsp[SLV_TIMEBASE]),
+      .i_trim   (trim),
+      .i_seq_res(seq_res),
+      .o_time   (sys_time),
+      .o_step   (time_step)
   );
 
   // Arithmetic sequencer
   odc_seq u_seq (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (seq_req),
-    .o_gnt  (seq_gnt),
-    .i_opnd (seq_opnd),
-    .o_res  (seq_res)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (seq_req),
+      .o_gnt  (seq_gnt),
+      .i_opnd (seq_opnd),
+      .o_res  (seq_res)
   );
 
   // Port receive latches
   odc_port_latch #(
-    .NUM_PORTS   (NUM_PORTS),
-    .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .NUM_PORTS   (NUM_PORTS),
+      .LOOP_DIFF_EN(LOOP_DIFF_EN)
   ) u_port_latch (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_sof_valid  (i_sof_valid),
-    .i_sof_phase  (i_sof_phase),
-    .i_time       (sys_time),
-    .i_step       (time_step),
-    .i_delay      (delay),
-    .i_offset     (offset),
-    .i_reg_req    (reg_req),
-    .o_reg_rsp    (reg_rsp[SLV_PORT]),
-    .o_seq_req    (seq_req[JOB_PORT3:JOB_FRAME]),
-    .i_seq_gnt    (seq_gnt[JOB_PORT3:JOB_FRAME]),
-    .o_seq_opnd   (seq_opnd[JOB_PORT3:JOB_FRAME]),
-    .i_seq_res    (seq_res),
-    .o_irq_rx_done(irq_event[IRQ_RX_DONE])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sof_valid  (i_sof_valid),
+      .i_sof_phase  (i_sof_phase),
+      .i_time       (sys_time),
+      .i_step       (time_step),
+      .i_delay      (delay),
+      .i_offset     (offset),
+      .i_reg_req    (reg_req),
+      .o_reg_rsp    (reg_rsp[SLV_PORT]),
+      .o_seq_req    (seq_req[JOB_PORT3:JOB_FRAME]),
+      .i_seq_gnt    (seq_gnt[JOB_PORT3:JOB_FRAME]),
+      .o_seq_opnd   (seq_opnd[JOB_PORT3:JOB_FRAME]),
+      .i_seq_res    (seq_res),
+      .o_irq_rx_done(irq_event[IRQ_RX_DONE])
   );
 
   // Time-datagram engine
   odc_dgram u_dgram (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_sof         (i_sof_valid[0]),
-    .i_dg_valid    (i_dg_valid),
-    .i_dg_addr     (i_dg_addr),
-    .i_dg_read     (i_dg_read),
-    .i_dg_write    (i_dg_write),
-    .i_dg_wdata    (i_dg_wdata),
-    .o_dg_rdata    (o_dg_rdata),
-    .o_dg_rvalid   (o_dg_rvalid),
-    .i_dg_frame_end(i_dg_frame_end),
-    .i_dg_frame_ok (i_dg_frame_ok),
-    .i_ctrl        (ctrl),
-    .i_step        (time_step),
-    .i_reg_req     (reg_req),
-    .o_reg_rsp     (reg_rsp[SLV_DGRAM]),
-    .o_dg_req      (dg_reg_req),
-    .i_dg_rdata    (dg_reg_rdata),
-    .o_seq_req     (seq_req[JOB_OFS:JOB_TDIFF]),
-    .i_seq_gnt     (seq_gnt[JOB_OFS:JOB_TDIFF]),
-    .o_seq_opnd    (seq_opnd[JOB_OFS:JOB_TDIFF]),
-    .i_seq_res     (seq_res),
-    .o_delay       (delay),
-    .o_offset      (offset),
-    .o_tdiff_valid (tdiff_valid),
-    .o_tdiff       (tdiff),
-    .o_irq_tdiff   (irq_event[IRQ_TIME_DIFF]),
-    .o_irq_err     (irq_event[IRQ_DG_ERR])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sof         (i_sof_valid[0]),
+      .i_dg_valid    (i_dg_valid),
+      .i_dg_addr     (i_dg_addr),
+      .i_dg_read     (i_dg_read),
+      .i_dg_write    (i_dg_write),
+      .i_dg_wdata    (i_dg_wdata),
+      .o_dg_rdata    (o_dg_rdata),
+      .o_dg_rvalid   (o_dg_rvalid),
+      .i_dg_frame_end(i_dg_frame_end),
+      .i_dg_frame_ok (i_dg_frame_ok),
+      .i_ctrl        (ctrl),
+      .i_step        (time_step),
+      .i_reg_req     (reg_req),
+      .o_reg_rsp     (reg_rsp[SLV_DGRAM]),
+      .o_dg_req      (dg_reg_req),
+      .i_dg_rdata    (dg_reg_rdata),
+      .o_seq_req     (seq_req[JOB_OFS:JOB_TDIFF]),
+      .i_seq_gnt     (seq_gnt[JOB_OFS:JOB_TDIFF]),
+      .o_seq_opnd    (seq_opnd[JOB_OFS:JOB_TDIFF]),
+      .i_seq_res     (seq_res),
+      .o_delay       (delay),
+      .o_offset      (offset),
+      .o_tdiff_valid (tdiff_valid),
+      .o_tdiff       (tdiff),
+      .o_irq_tdiff   (irq_event[IRQ_TIME_DIFF]),
+      .o_irq_err     (irq_event[IRQ_DG_ERR])
   );
 
   // SYNC generator
   odc_sync #(
-    .SYNC1_EN(SYNC1_EN),
-    .FINE_EN (FINE_EN)
+      .SYNC1_EN(SYNC1_EN),
+      .FINE_EN (FINE_EN)
   ) u_sync (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_time       (sys_time),
-    .i_step       (time_step),
-    .i_reg_req    (reg_req),
-    .o_reg_rsp    (reg_rsp[SLV_SYNC]),
-    .o_seq_req    (seq_req[JOB_SYNC1:JOB_SYNC0]),
-    .i_seq_gnt    (seq_gnt[JOB_SYNC1:JOB_SYNC0]),
-    .o_seq_opnd   (seq_opnd[JOB_SYNC1:JOB_SYNC0]),
-    .i_seq_res    (seq_res),
-    .o_sync0      (o_sync0),
-    .o_sync0_fine (o_sync0_fine),
-    .o_sync1      (o_sync1),
-    .o_sync1_fine (o_sync1_fine),
-    .o_irq_sync0  (irq_event[IRQ_SYNC0]),
-    .o_irq_sync1  (irq_event[IRQ_SYNC1]),
-    .o_irq_err    (irq_event[IRQ_SYNC_ERR]),
-    .o_irq_overrun(irq_event[IRQ_SYNC_OVERRUN])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time       (sys_time),
+      .i_step       (time_step),
+      .i_reg_req    (reg_req),
+      .o_reg_rsp    (reg_rsp[SLV_SYNC]),
+      .o_seq_req    (seq_req[JOB_SYNC1:JOB_SYNC0]),
+      .i_seq_gnt    (seq_gnt[JOB_SYNC1:JOB_SYNC0]),
+      .o_seq_opnd   (seq_opnd[JOB_SYNC1:JOB_SYNC0]),
+      .i_seq_res    (seq_res),
+      .o_sync0      (o_sync0),
+      .o_sync0_fine (o_sync0_fine),
+      .o_sync1      (o_sync1),
+      .o_sync1_fine (o_sync1_fine),
+      .o_irq_sync0  (irq_event[IRQ_SYNC0]),
+      .o_irq_sync1  (irq_event[IRQ_SYNC1]),
+      .o_irq_err    (irq_event[IRQ_SYNC_ERR]),
+      .o_irq_overrun(irq_event[IRQ_SYNC_OVERRUN])
   );
 
   // Drift servo and monitor are not built yet, so the trim stays zero
+  // Their registers stay mapped and read as zero.
   assign trim = '0;
-  assign reg_rsp[SLV_SERVO] = '0;
+  assign reg_rsp[SLV_SERVO].hit = ({reg_req.addr, 2'b00} >= REG_SERVO_STATUS)
+      && ({reg_req.addr, 2'b00} <= REG_FREQ_ALARM);
+  assign reg_rsp[SLV_SERVO].rdata = '0;
   assign irq_event[IRQ_LOCK] = 1'b0;
   assign irq_event[IRQ_PHASE_ALARM] = 1'b0;
   assign irq_event[IRQ_FREQ_ALARM] = 1'b0;
   assign irq_event[IRQ_REF_LOST] = 1'b0;
 
-  // LATCH unit is not built yet
-  assign reg_rsp[SLV_LATCH] = '0;
+  // LATCH unit is not built yet, its registers read as zero
+  assign reg_rsp[SLV_LATCH].hit = ({reg_req.addr, 2'b00} >= REG_LATCH_CTRL)
+      && ({reg_req.addr, 2'b00} <= REG_LATCH_FRAC)
+      && (reg_req.addr[11:3] != REG_LATCH0_RISE_LO[11:3] - 9'd1);
+  assign reg_rsp[SLV_LATCH].rdata = '0;
   assign seq_req[JOB_LATCH3:JOB_LATCH0] = '0;
   assign seq_opnd[JOB_LATCH3:JOB_LATCH0] = '0;
   assign irq_event[IRQ_LATCH0] = 1'b0;
