@@ -13,9 +13,11 @@ for job in dv/formal/*/*.sby; do
   name=$(basename "$job" .sby)
   echo "proving $name"
   log="$build_dir/$name.log"
-  (cd "$(dirname "$job")" && timeout "${PROOF_TIMEOUT:-1200}" sby -f -d "$build_dir/$name" "$(basename "$job")") > "$log" 2>&1
+  (cd "$(dirname "$job")" && timeout "${PROOF_TIMEOUT:-1200}" sby -f --prefix "$build_dir/$name" "$(basename "$job")") \
+    > "$log" 2>&1
   rc=$?
-  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log"; then
+  # Every task must end in PASS
+  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log" && ! grep -qE 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' "$log"; then
     echo "PASS   $name"
     pass=$((pass + 1))
   else

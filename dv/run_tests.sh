@@ -45,10 +45,10 @@ grep -vE '^\s*(#|$)' "$list" \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ \
   | tee "$build_dir/summary.txt"
 
-must_pass=$(grep -c '^PASS  pass' "$build_dir/summary.txt")
-must_fail=$(grep -c '^FAIL  pass' "$build_dir/summary.txt")
-known_fail=$(grep -c '^FAIL  known' "$build_dir/summary.txt")
-known_pass=$(grep -c '^PASS  known' "$build_dir/summary.txt")
+must_pass=$(grep -cE '^PASS +pass ' "$build_dir/summary.txt")
+must_fail=$(grep -cE '^FAIL +pass ' "$build_dir/summary.txt")
+known_fail=$(grep -cE '^FAIL +known ' "$build_dir/summary.txt")
+known_pass=$(grep -cE '^PASS +known ' "$build_dir/summary.txt")
 echo "Known issues: $known_fail still failing, $known_pass now passing"
 echo "$must_pass passed, $must_fail failed"
 [ "$must_fail" -eq 0 ] && [ "$must_pass" -gt 0 ]
