@@ -117,30 +117,78 @@ Staged writes
 
 Datagram writes of ``DELAY`` (0x048 to 0x04B) and ``OFFSET`` (0x050 to 0x057)
 are staged byte by byte. At a good frame end they are committed through the
-register path as datagram accesses, ``DELAY`` in the first clock after the frame
-end and ``OFFSET`` in the next free clock after it (the first or second). Each
-commit writes only the bytes written in the frame, and the other bytes of the
-register keep their value. A bad frame end sets BAD_FRAME and an abort sets
-ABORT, and both discard the staged bytes.
+register path as datagram accesses, ``DELAY`` first and ``OFFSET`` after it, in
+the clocks given in `Register path accesses`_. Each commit writes only the
+bytes written in the frame, and the other bytes of the register keep their
+value. A bad frame end sets BAD_FRAME and an abort sets ABORT, and both discard
+the staged bytes.
 
-A datagram write of ``RX_ARM`` (0x100 to 0x103) is forwarded at its byte, in
-the clock after the strobe, so the measurement arms in the frame that carries
-it. Writes of any other address in a frame are ignored. Each such byte adds one
-to ``DG_IGNORED``, which stops at 65,535, and sets the sticky bit IGNORED.
+A datagram write of ``RX_ARM`` (0x100 to 0x103) is forwarded at its byte and
+reaches the receive latches two clocks after its strobe, so the measurement
+arms in the frame that carries it. Note that an arm byte sampled at edge n
+followed by a port-0 start of frame sampled at edge n + 1 or n + 2, which
+aborts the frame, arms the frame that this start of frame opens.
+
+Writes of any other address in a frame are ignored. Each such byte adds one to
+``DG_IGNORED``, which stops at 65,535, and sets the sticky bit IGNORED.
 
 Reads of other registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Reads of every other address are served through the register path from a
 snapshot of the register's 8-byte group (the address with bits [2:0] cleared).
-The first read byte of a group in a frame reads the whole group on the path in
-the clock after its strobe. Later read bytes of the same group return the
+The first read byte of a group in a frame reads the whole group on the path two
+clocks after its strobe. Later read bytes of the same group return the
 snapshot, as long as no other group was read in between. A read of another group
 replaces the snapshot, and the next port-0 start of frame clears it. A datagram
 that reads and writes one register therefore returns the value held before the
 datagram. Unmapped addresses read as 0. When a byte reads and writes
 ``RX_ARM``, its read and its arm go out as one access, and the read sees the
 value before the arm.
+
+Register path accesses
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine places its accesses on the register path of the host interface
+(section `Register path`_). Each access competes for the path in one clock, and
+wins it, so it is on the path in the next clock. A host access that competes in
+the same clock waits. The table counts the clocks from the edge n at which the
+byte strobe or the frame end is sampled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sampled at edge n
+     - Access
+     - Competes in clock
+     - On the path in clock
+   * - Read strobe in a frame of a group that the snapshot does not hold,
+       outside 0x020 to 0x027
+     - Read of the 8-byte group
+     - n + 1
+     - n + 2
+   * - Write strobe in a frame of ``RX_ARM``
+     - Arm write, with the group read when the strobe also reads
+     - n + 1
+     - n + 2
+   * - Good frame end with ``DELAY`` bytes staged
+     - ``DELAY`` commit
+     - n + 1
+     - n + 2
+   * - Good frame end with ``OFFSET`` bytes staged and no ``DELAY`` byte
+     - ``OFFSET`` commit
+     - n + 1
+     - n + 2
+   * - Good frame end with ``DELAY`` and ``OFFSET`` bytes staged
+     - ``OFFSET`` commit
+     - n + 2
+     - n + 3
+
+No other strobe or frame end uses the path. Reads of system time, reads served
+from the snapshot, staged writes, ignored writes, strobes outside a frame and bad
+frame ends make no access. The byte interface never presents a byte strobe with
+the frame end. If it does, a byte that makes an access takes the clock, and a
+commit that would compete in that clock is not made.
 
 Offset and delay
 ~~~~~~~~~~~~~~~~
@@ -259,9 +307,12 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - A datagram commit and an APB write of ``OFFSET`` or ``DELAY`` in one clock
-     - The register path takes the datagram access first and the APB write one
-       clock later, so the APB value stays. Offset steps merge as described
+   * - A datagram commit and an APB write of ``OFFSET`` or ``DELAY`` that
+       compete for the register path in one clock
+     - The register path takes the datagram access first and the APB write
+       later, so the APB value stays. Offset steps merge as described. Section
+       `Datagram commits and host writes`_ gives the outcome for every host
+       setup edge around the frame end
    * - A host offset write while an offset job runs
      - The job finishes with the value it took. The next job steps by the
        new value minus the value taken

@@ -11,8 +11,8 @@ APB transfers
 ~~~~~~~~~~~~~
 
 Every transfer has a setup phase of one clock and an access phase of two clocks
-when the datagram engine is idle, so ``o_pready`` is low for one clock of the
-access phase (one wait state). The access is placed on the register path at the
+when no datagram access competes for the path in its setup clock, so
+``o_pready`` is low for one clock of the access phase (one wait state). The access is placed on the register path at the
 end of the setup clock. The addressed unit answers in the next clock, and the
 read data and the error flag are registered from that answer. The table shows a
 read or write with the setup phase in clock 0. The transfer completes at the
@@ -57,12 +57,21 @@ A new setup phase can follow in clock 3, so back-to-back transfers take three
 clocks each. ``o_prdata`` is meaningful only with ``o_pready`` high on a read.
 ``o_pslverr`` is only ever high together with ``o_pready``.
 
-The datagram engine has priority on the path. A host access that is ready to be
-placed (from its setup clock on) waits one clock for every clock in which the
-datagram engine requests the path. With datagram requests in k consecutive
-clocks, starting in the setup clock, the access phase takes 2 + k clocks, so the
-transfer has 1 + k wait states. A datagram request in a later clock, after the
-host access has been placed, does not delay the transfer. The table shows k = 2.
+The datagram engine has priority on the path. Each datagram access competes
+for the path in one clock and is on the path in the next clock. Section
+`Register path accesses`_ gives that clock for every datagram access, counted
+from the edge at which its byte strobe or frame end is sampled. A read strobe
+of a new group sampled at edge n, for example, competes in clock n + 1 and is on
+the path in clock n + 2.
+
+A host access competes from its setup clock S on. It is placed in the first
+clock c, at or after S, in which no datagram access competes. The access is then
+on the path in clock c + 1, and the transfer completes at the edge that ends
+clock c + 2 with c - S + 1 wait states. With datagram accesses competing in k
+consecutive clocks starting with S, the transfer therefore has 1 + k wait
+states. A datagram access that competes after the host access has been placed
+does not delay the transfer, and neither does one that competes before S. The
+table shows k = 2, with the two datagram strobes sampled at edges S - 1 and S.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +89,7 @@ host access has been placed, does not delay the transfer. The table shows k = 2.
      - 1, 1
      - 1, 1
      - 1, 1
-   * - Datagram request
+   * - Datagram access competes
      - yes
      - yes
      - no
@@ -131,18 +140,96 @@ from the host or from the datagram engine. Each unit answers the access with
 the 8-byte group that holds the addressed word, and writes the bytes that the
 strobes select at the end of the clock in which the access is on the path.
 
-A datagram access requested in clock n is on the path in clock n + 1, and the
-8-byte group of a datagram read is on the read data to the datagram engine in
-clock n + 2. When the datagram engine and the host address the path in the
-same clock, the datagram access goes first and the host access follows in a
-later clock. A datagram write and a host write to one register that meet in
-this way therefore land in that order, and the host's value stays.
+Accesses land in the order in which they are placed, and a read sees every
+write that was on the path in an earlier clock. A datagram access that competes
+in clock n is on the path in clock n + 1. When a datagram access and a host
+access compete in the same clock, the datagram access goes first and the host
+access follows in a later clock. A datagram write and a host write of one
+register that compete in one clock therefore land in that order, and the host's
+value stays. A host write whose setup clock comes before the clock in which the
+datagram write competes is placed first, and the datagram value stays, unless
+other datagram accesses hold the host write off until after that clock.
 
 Datagram accesses never touch the host's staging and snapshot registers, and a
 datagram read returns the current value of a 64-bit register, including the
 current fraction for ``SYSTIME_FRAC``. The registers of the host interface
 ignore datagram writes, so a datagram can neither change ``CTRL`` nor clear an
 interrupt.
+
+Datagram commits and host writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next table gives the outcome of a host write of ``DELAY`` and a ``DELAY``
+commit of a good frame end sampled at edge F. The commit competes in clock
+F + 1 and is on the path in clock F + 2. The table holds in the same way for a
+host write of ``OFFSET_HI`` and an ``OFFSET`` commit when the frame wrote no
+``DELAY`` byte. It assumes that no other datagram access competes in clocks
+F - 1 to F + 2. A host setup phase sampled at F - 2 or earlier lands before the
+commit, and one sampled at F + 3 or later lands after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host setup phase sampled at edge
+     - Host write on the path in clock
+     - Transfer completes at edge
+     - Value that stays
+   * - F - 1
+     - F
+     - F + 1
+     - Datagram
+   * - F
+     - F + 1
+     - F + 2
+     - Datagram
+   * - F + 1
+     - F + 3, after one clock of waiting
+     - F + 4
+     - Host
+   * - F + 2
+     - F + 3
+     - F + 4
+     - Host
+
+When the frame wrote both ``DELAY`` and ``OFFSET``, the ``DELAY`` commit
+competes in clock F + 1 and the ``OFFSET`` commit in clock F + 2, on the path in
+clock F + 3. A host write of ``DELAY`` then behaves as in the table above,
+except that a setup phase sampled at F + 2 waits for the ``OFFSET`` commit and
+completes at F + 5. A host write of ``OFFSET_HI`` has these outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host setup phase sampled at edge
+     - Host write on the path in clock
+     - Transfer completes at edge
+     - Value that stays
+   * - F - 1
+     - F
+     - F + 1
+     - Datagram
+   * - F
+     - F + 1
+     - F + 2
+     - Datagram
+   * - F + 1
+     - F + 4, after two clocks of waiting
+     - F + 5
+     - Host
+   * - F + 2
+     - F + 4, after one clock of waiting
+     - F + 5
+     - Host
+
+A datagram arm of ``RX_ARM`` sampled at edge A competes in clock A + 1 and
+reaches the receive latches in clock A + 2. With no other datagram access
+competing in clocks A - 1 to A + 2, a host write of ``RX_ARM`` with its
+setup phase sampled at A - 1 or A is on the path in clock A or A + 1, so its arm
+is pending when the datagram arm arrives, and the datagram arm then acts on it
+as section `Port receive latches`_ describes. A setup phase sampled at A + 1
+waits one clock, and at A + 2 it does not wait. In both cases the host write is
+on the path in clock A + 3, after the datagram arm, and its arm stays pending
+for the next port-0 start of frame. The transfer completes at edge A + 4.
 
 64-bit registers
 ~~~~~~~~~~~~~~~~
@@ -217,11 +304,13 @@ Requests that meet
 
    * - Requests
      - Outcome
-   * - A datagram access and a host access ready in the same clock
-     - The datagram access is on the path first. The host access follows in
-       the first clock without a datagram request
-   * - A datagram write and a host write of one register in the same clock
+   * - A datagram access and a host access that compete in the same clock
+     - The datagram access is on the path first. The host access is placed in
+       the first clock in which no datagram access competes
+   * - A datagram write and a host write of one register that compete in the
+       same clock
      - The datagram write lands first, so the host value stays
+       (`Datagram commits and host writes`_)
    * - A datagram commit of ``OFFSET`` between the host's low-word and
        high-word writes of ``OFFSET``
      - The commit lands first. The host pair then writes both of its words
