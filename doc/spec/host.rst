@@ -194,8 +194,9 @@ commit, and one sampled at F + 3 or later lands after it.
 When the frame wrote both ``DELAY`` and ``OFFSET``, the ``DELAY`` commit
 competes in clock F + 1 and the ``OFFSET`` commit in clock F + 2, on the path in
 clock F + 3. A host write of ``DELAY`` then behaves as in the table above,
-except that a setup phase sampled at F + 2 waits for the ``OFFSET`` commit and
-completes at F + 5. A host write of ``OFFSET_HI`` has these outcomes:
+except that a setup phase sampled at F + 1 or F + 2 also waits for the
+``OFFSET`` commit, is on the path in clock F + 4 and completes at F + 5, with
+the host value staying. A host write of ``OFFSET_HI`` has these outcomes:
 
 .. list-table::
    :header-rows: 1
