@@ -2,8 +2,12 @@ rtl/odc_pkg.sv
 rtl/odc_timebase.sv
 rtl/odc_irq.sv
 rtl/odc_regs.sv
+rtl/odc_seq_pkg.sv
+rtl/odc_seq_table.sv
 rtl/odc_seq.sv
 rtl/odc_port_latch.sv
 rtl/odc_dgram.sv
+rtl/odc_sync_place.sv
+rtl/odc_sync_chan.sv
 rtl/odc_sync.sv
 rtl/odc_top.sv

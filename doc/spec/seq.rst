@@ -1,0 +1,180 @@
+Arithmetic sequencer
+--------------------
+
+All timestamp arithmetic of the block runs on one shared adder in the
+sequencer (``odc_seq``). The adder is 40 bits wide, a 32-bit adder-subtractor
+with an 8-bit fraction extension. A 72-bit timestamp takes two operations: the
+low operation works on ``{ns[31:0], frac[7:0]}`` and the high operation on
+``ns[63:32]`` with the carry of the low one. Each job is a fixed micro-program
+from a constant table, and one operation issues every clock. The sequencer has
+no ports at the top level, but its timing bound is the reason for the spacing
+rules of `Datagram byte interface`_, and you need its results to predict the
+values of the units that use it.
+
+Jobs
+~~~~
+
+Each unit that needs arithmetic is a job source with its own request line. The
+operands are timestamps in the ``ts_t`` format of 64-bit nanoseconds and an
+8-bit fraction, two's complement where signed. ``K(L, c)`` is the phase-code
+correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 40 14
+
+   * - Job
+     - Operands
+     - Results, in broadcast order
+     - Operations
+   * - ``JOB_FRAME``
+     - a = port-0 raw time, code, b = delay, c = {offset, 0x00}
+     - sel0 t0 = a - K(``SOF_LATENCY``, code), sel1 t0 - b, sel2 t0 - c
+     - 6
+   * - ``JOB_TDIFF``
+     - a = compensated t0, b = {written ns, 0x80}, mode[0] = 4-byte write
+     - sel0 a - b. For a 4-byte write the difference is taken modulo 2^40
+       and sign-extended from bit 39
+     - 2, or 1 for a 4-byte write
+   * - ``JOB_OFS``
+     - a = {new offset, 0x00}, b = {old offset, 0x00}
+     - sel0 a - b
+     - 2
+   * - ``JOB_PORT1`` to ``JOB_PORT3``
+     - a = raw time {ns[31:0], frac}, code, b = t0[39:0], c = forwarding
+       constant, d = {offset, 0x00}, mode[0] = form the loop difference
+     - sel0 t_k = (a - K(``SOF_LATENCY``, code)) mod 2^40, sel1 (only with
+       mode[0]) ((t_k - b) mod 2^40) - c as a signed value, sel2
+       (t_k - d) mod 2^40
+     - 4, or 2 without the loop difference
+   * - ``JOB_LATCH0`` to ``JOB_LATCH3``
+     - a = raw time, code
+     - sel0 a - K(``LATCH_LATENCY``, code)
+     - 2
+   * - ``JOB_SYNC0``, ``JOB_SYNC1``
+     - a = base time, b = increment, c = width, d = system time when the
+       request was raised, mode[0] = skip the increment
+     - sel0 T = a + b (or a with mode[0]), sel1 E = T + c, sel2 R = T - d
+     - 6
+
+Every result is a whole 72-bit value. The modulo-2^40 results of the port job
+are zero-extended, and the loop difference is sign-extended. The last result
+of a job is marked with ``last``. Three results carry flags, and every other
+result has both flag bits at zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Flag
+     - Set when
+   * - ``JOB_TDIFF`` sel0
+     - flag[0]
+     - The difference is outside the signed 32-bit range of
+       ``{ns[23:0], frac[7:0]}``, from -2^31 to 2^31 - 1
+   * - ``JOB_PORTk`` sel1
+     - flag[0]
+     - The loop difference is outside the same range
+   * - ``JOB_SYNC0/1`` sel2
+     - flag[0]
+     - Late: R is less than ``SYNC_GUARD_NS`` (256 ns), as a signed value
+   * - ``JOB_SYNC0/1`` sel2
+     - flag[1]
+     - In window: not late and R less than 2^19 ns
+
+The sequencer reads only the operand bits that a job defines. Bits outside
+them are taken as zero, so b of ``JOB_FRAME`` is read as ``b[31:0]`` only and
+the low 8 bits of c as zero. In the same way the port job reads ``a[39:0]``,
+``b[39:0]``, ``c[31:0]`` and ``d[39:8]``, and the offset job ``a[71:8]`` and
+``b[71:8]``. The ``mode`` bit is read only by the time difference, the port
+and the SYNC jobs, and ``mode[1]`` is never read.
+
+Request, grant and result
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A source raises ``req[j]`` with its operands valid and holds both until
+``gnt[j]`` is high for one clock. The sequencer captures the operands at the
+end of the grant clock, so you can change them from the next clock on. The
+grant can come in the clock in which the request is first raised.
+
+The results are broadcast on one bus, valid for one clock each, tagged with the
+job and ``sel``. The other fields of the bus have no meaning while ``valid`` is
+low. The result of the n-th operation of a job granted in clock g
+is valid in clock g + n + 1, so a frame job alone delivers t0, the compensated
+time and the local time in clocks g + 3, g + 5 and g + 7. A source must keep at
+most one job open. It raises its request again at the earliest in the clock
+after the result with ``last`` set.
+
+Scheduling
+~~~~~~~~~~
+
+The sequencer grants a new job only when the previous job has issued its last
+operation, and the first operation of the new job issues in the grant clock.
+Operations therefore follow each other without a gap while requests are
+waiting, and the capture of the new job's operands never meets an operation
+that still reads the old ones.
+
+The grant goes round robin in a fixed order, starting after the source granted
+last: ``JOB_FRAME``, ``JOB_TDIFF``, ``JOB_OFS``, ``JOB_PORT1`` to
+``JOB_PORT3``, ``JOB_LATCH0`` to ``JOB_LATCH3``, ``JOB_SYNC0`` and
+``JOB_SYNC1``. Each waiting source is therefore served once before any source
+is served twice. The order is not that of the job numbers, because the time
+bound needs the time difference right after the frame job. After a reset the
+order starts at ``JOB_FRAME``.
+
+The range checks behind the flags compare the registered result with powers of
+two in the clock after its operation. No stage has more than one carry chain.
+
+Time bound
+~~~~~~~~~~
+
+Every job delivers its last result no later than the 42nd clock
+(``SEQ_BUDGET``) counted from its request clock as the first, so a unit that
+registers the result has it after one byte time. This holds under one
+requirement on the sources, which the byte-interface spacing provides:
+
+* Requests of ``JOB_FRAME`` and ``JOB_TDIFF`` are at least 42 clocks apart
+  from each other.
+
+Nothing else is assumed. Offset steps can be requested in any clock, and the
+port, LATCH and SYNC sources are limited only by the rule of one open job
+each.
+
+In the worst case a request meets one job from every other source before its
+own. The frame job and the time difference cannot both be among them: each of
+the two finishes within 42 clocks of its request, the time difference follows
+the frame job in the round-robin order, and the spacing keeps the second from
+waiting while the first is served. The count is therefore as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sources
+     - Operations
+   * - Frame job or time difference, the larger
+     - 6
+   * - Offset step
+     - 2
+   * - Ports 1 to 3 with loop differences
+     - 12
+   * - Four LATCH slots
+     - 8
+   * - SYNC0 and SYNC1
+     - 12
+   * - Total
+     - 40
+
+The 40 operations issue in 40 consecutive clocks starting with the request
+clock, and the last result follows two clocks after its operation issues, in
+the 42nd clock. The bound is met with no slack, so a new job, or an operation
+added to a job, needs a new count. If the frame job and the time difference
+are requested closer than 42 clocks, a job can take up to 44 clocks.
+
+Reset
+~~~~~
+
+A reset drops every job in flight. While ``i_rst_n`` is low no grant is given
+and no result is broadcast, and no result of a job granted before the reset
+appears afterwards. Every source is reset at the same time and requests again
+when it needs to. A request in the first clock after the reset is granted in
+that clock.

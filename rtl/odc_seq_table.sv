@@ -1,0 +1,180 @@
+// Otley-DC sequencer micro-program table
+
+module odc_seq_table
+  import odc_seq_pkg::*;
+(
+    input  cls_e              i_cls,
+    input  logic              i_mode,
+    input  logic [STEP_W-1:0] i_step,
+    output uop_t              o_op
+);
+
+  always_comb begin
+    o_op = '{
+        hi: 1'b0,
+        x_sum: 1'b0,
+        y_sel: Y_ZERO,
+        sub: 1'b1,
+        wr_a: 1'b0,
+        emit: 1'b0,
+        sel: 2'd0,
+        last: 1'b0,
+        fmt: FMT_WIDE,
+        flag: FLAG_NONE
+    };
+
+    unique case (i_cls)
+      // Frame time t0 kept in A, compensated t0 - b, local t0 - c
+      CLS_FRAME: begin
+        unique case (i_step)
+          3'd0: begin
+            o_op.y_sel = Y_PHASE;
+            o_op.wr_a  = 1'b1;
+          end
+          3'd1: begin
+            o_op.hi   = 1'b1;
+            o_op.wr_a = 1'b1;
+            o_op.emit = 1'b1;
+            o_op.sel  = 2'd0;
+          end
+          3'd2: begin
+            o_op.y_sel = Y_B;
+          end
+          3'd3: begin
+            o_op.hi    = 1'b1;
+            o_op.y_sel = Y_B;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd1;
+          end
+          3'd4: begin
+            o_op.y_sel = Y_C;
+          end
+          default: begin
+            o_op.hi    = 1'b1;
+            o_op.y_sel = Y_C;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd2;
+            o_op.last  = 1'b1;
+          end
+        endcase
+      end
+
+      // Time difference, one op for a 4-byte write
+      CLS_TDIFF: begin
+        o_op.y_sel = Y_B;
+        o_op.flag  = FLAG_RANGE;
+        if (i_mode) begin
+          o_op.emit = 1'b1;
+          o_op.last = 1'b1;
+          o_op.fmt  = FMT_SIGN;
+        end else if (i_step != '0) begin
+          o_op.hi   = 1'b1;
+          o_op.emit = 1'b1;
+          o_op.last = 1'b1;
+        end
+      end
+
+      // Offset step
+      CLS_OFS: begin
+        o_op.y_sel = Y_B;
+        if (i_step != '0) begin
+          o_op.hi   = 1'b1;
+          o_op.emit = 1'b1;
+          o_op.last = 1'b1;
+        end
+      end
+
+      // Port time t_k kept in A, loop difference in mode 1, local time
+      CLS_PORT: begin
+        unique case (i_step)
+          3'd0: begin
+            o_op.y_sel = Y_PHASE;
+            o_op.wr_a  = 1'b1;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd0;
+            o_op.fmt   = FMT_ZERO;
+          end
+          3'd1: begin
+            if (i_mode) begin
+              o_op.y_sel = Y_B;
+            end else begin
+              o_op.y_sel = Y_D;
+              o_op.emit  = 1'b1;
+              o_op.sel   = 2'd2;
+              o_op.last  = 1'b1;
+              o_op.fmt   = FMT_ZERO;
+            end
+          end
+          3'd2: begin
+            o_op.x_sum = 1'b1;
+            o_op.y_sel = Y_C;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd1;
+            o_op.fmt   = FMT_BORROW;
+            o_op.flag  = FLAG_RANGE;
+          end
+          default: begin
+            o_op.y_sel = Y_D;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd2;
+            o_op.last  = 1'b1;
+            o_op.fmt   = FMT_ZERO;
+          end
+        endcase
+      end
+
+      // LATCH timestamp
+      CLS_LATCH: begin
+        if (i_step == '0) begin
+          o_op.y_sel = Y_PHASE;
+        end else begin
+          o_op.hi   = 1'b1;
+          o_op.emit = 1'b1;
+          o_op.last = 1'b1;
+        end
+      end
+
+      // SYNC target T kept in A, pulse end T + c, remaining time T - d
+      default: begin
+        unique case (i_step)
+          3'd0: begin
+            o_op.y_sel = i_mode ? Y_ZERO : Y_B;
+            o_op.sub   = 1'b0;
+            o_op.wr_a  = 1'b1;
+          end
+          3'd1: begin
+            o_op.hi    = 1'b1;
+            o_op.y_sel = i_mode ? Y_ZERO : Y_B;
+            o_op.sub   = 1'b0;
+            o_op.wr_a  = 1'b1;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd0;
+          end
+          3'd2: begin
+            o_op.y_sel = Y_C;
+            o_op.sub   = 1'b0;
+          end
+          3'd3: begin
+            o_op.hi    = 1'b1;
+            o_op.y_sel = Y_C;
+            o_op.sub   = 1'b0;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd1;
+          end
+          3'd4: begin
+            o_op.y_sel = Y_D;
+          end
+          default: begin
+            o_op.hi    = 1'b1;
+            o_op.y_sel = Y_D;
+            o_op.emit  = 1'b1;
+            o_op.sel   = 2'd2;
+            o_op.last  = 1'b1;
+            o_op.flag  = FLAG_SYNC;
+          end
+        endcase
+      end
+    endcase
+  end
+
+endmodule
