@@ -1,0 +1,766 @@
+// Otley-DC frame and datagram model
+
+// Time of each clock edge, piecewise linear between anchors
+class odc_frame_timeline;
+  typedef struct {
+    longint unsigned edge_num;
+    logic [95:0]     value;
+    logic [95:0]     increment;
+  } anchor_t;
+
+  anchor_t anchors[$];
+  longint unsigned blur_from[$];
+  longint unsigned blur_to[$];
+
+  function new();
+    anchors.delete();
+    blur_from.delete();
+    blur_to.delete();
+  endfunction
+
+  // Return the increment of one tick with a trim in 2^-32 ns
+  static function logic [95:0] tick(int signed trim = 0);
+    logic [95:0] inc;
+    inc = {64'd1, NOMINAL_FRAC};
+    inc = inc + {{64{trim[31]}}, trim};
+    return inc;
+  endfunction
+
+  // Set the time of an edge and of the edges after it, dropping later anchors
+  function void anchor(longint unsigned edge_num, logic [95:0] value, int signed trim = 0);
+    anchor_t a;
+    while (anchors.size() != 0 && anchors[$].edge_num >= edge_num) void'(anchors.pop_back());
+    a.edge_num = edge_num;
+    a.value = value;
+    a.increment = tick(trim);
+    anchors.push_back(a);
+  endfunction
+
+  // Add a step that lands at some edge of [first, last]; the time is not
+  // known in between, and from edge last on it includes the step
+  function void step(longint unsigned first, longint unsigned last, logic [63:0] delta_ns);
+    logic [95:0] value;
+    value = at(last) + {delta_ns, 32'h0};
+    anchor(last, value);
+    if (last > first) begin
+      blur_from.push_back(first);
+      blur_to.push_back(last - 1);
+    end
+  endfunction
+
+  // Replace the time from an edge on, with the edges in [first, last) unknown
+  function void load(longint unsigned first, longint unsigned last, logic [95:0] value_at_last);
+    anchor(last, value_at_last);
+    if (last > first) begin
+      blur_from.push_back(first);
+      blur_to.push_back(last - 1);
+    end
+  endfunction
+
+  function bit known(longint unsigned edge_num);
+    if (anchors.size() == 0 || edge_num < anchors[0].edge_num) return 1'b0;
+    foreach (blur_from[i]) begin
+      if (edge_num >= blur_from[i] && edge_num <= blur_to[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Return the time of an edge as 64-bit ns and 32-bit fraction
+  function logic [95:0] at(longint unsigned edge_num);
+    int i;
+    if (anchors.size() == 0) return '0;
+    i = anchors.size() - 1;
+    while (i > 0 && anchors[i].edge_num > edge_num) i--;
+    if (edge_num < anchors[i].edge_num) return '0;
+    return anchors[i].value + 96'(edge_num - anchors[i].edge_num) * anchors[i].increment;
+  endfunction
+
+  // Return the raw timestamp {ns, frac[31:24]} of an edge; check known() first
+  function ts_t raw(longint unsigned edge_num);
+    logic [95:0] value;
+    value = at(edge_num);
+    return {value[95:32], value[31:24]};
+  endfunction
+endclass
+
+// Results of a port conversion job
+typedef struct {
+  ts_t t_k;
+  ts_t loop;
+  bit  loop_flag;
+  ts_t local_time;
+} odc_port_result_t;
+
+// Frame-side registers and their expected values
+class odc_frame_model;
+  // Build
+  int          num_ports;
+  bit          loop_diff_en;
+  bit          reference;
+
+  // ID value of the build and the time two clocks after a byte strobe, when
+  // a group read is on the register path, set by the environment
+  logic [31:0] id_value;
+  logic [95:0] time_on_path;
+  bit          id_known;
+  bit          time_on_path_known;
+
+  // Values the model cannot decide, because a step may fall either side of
+  // the clock that decides them; the registers that hold them are not compared
+  bit          time_diff_open;
+  bit          dg_status_open;
+  bit          rx_invalid_open;
+  bit          irq_open;
+
+  // Margins, in clocks, within which a result may still be on its way
+  localparam int JOB_MARGIN = SEQ_BUDGET + 6;
+  localparam int PATH_MARGIN = 4;
+
+  // Datagram engine registers
+  logic            [         31:0] delay;
+  logic            [         63:0] offset;
+  logic            [         63:0] offset_in_force;
+  logic            [         31:0] time_diff;
+  logic            [          7:0] dg_status;
+  logic            [         15:0] dg_ignored;
+
+  // Port latch registers
+  logic            [         31:0] fwd               [MAX_PORTS];
+  logic            [         63:0] rx0;
+  logic            [         31:0] rxk               [MAX_PORTS];
+  logic            [          7:0] rx_frac           [MAX_PORTS];
+  logic            [         31:0] loopk             [MAX_PORTS];
+  bit                              rx_done;
+  logic                            rx_invalid;
+  bit                              rx_overrun;
+  bit                              rx_arm_lost;
+  logic            [          3:0] rx_valid;
+  logic            [          3:1] rx_loop_range;
+  bit                              meas_armed;
+  bit                              host_pending;
+
+  // Clock from which each 8-byte group is settled, by group index addr[11:3]
+  longint unsigned                 settle            [      512];
+
+  // Steps of the time base, each somewhere in [first, last]
+  longint unsigned                 step_first        [        $];
+  longint unsigned                 step_last         [        $];
+
+  // Frame context of the datagram engine
+  bit                              frame_seen;
+  bit                              frame_open;
+  longint unsigned                 frame_sof_edge;
+  ts_t                             frame_t0;
+  ts_t                             frame_comp;
+  ts_t                             frame_local;
+  int unsigned                     frame_count;
+
+  // Staged writes, reference bytes and read snapshot of the open frame
+  logic            [          7:0] stage_delay       [        4];
+  logic            [          3:0] stage_delay_mask;
+  logic            [          7:0] stage_offset      [        8];
+  logic            [          7:0] stage_offset_mask;
+  logic            [          7:0] ref_bytes         [        8];
+  logic            [          7:0] ref_mask;
+  bit                              snap_valid;
+  bit                              snap_known;
+  logic            [         11:3] snap_group;
+  logic            [         63:0] snap_data;
+
+  // Port holding slots of the current frame
+  bit                              hold_valid        [MAX_PORTS];
+  ts_t                             hold_raw          [MAX_PORTS];
+  logic            [          3:0] hold_code         [MAX_PORTS];
+
+  // Running measurement
+  longint unsigned                 meas_sof_edge;
+  int unsigned                     meas_frame;
+  logic            [MAX_PORTS-1:0] meas_need;
+  longint unsigned                 meas_last_conv;
+
+  // Offset steps requested, for the time line of the environment
+  logic            [         63:0] step_request      [        $];
+  longint unsigned                 step_request_edge [        $];
+
+  // Sticky interrupt bits of the frame side: RX_DONE, TIME_DIFF, DG_ERR
+  logic                            irq_rx_done;
+  logic                            irq_tdiff;
+  logic                            irq_dg_err;
+
+  // Events seen
+  int unsigned                     diffs_applied;
+  int unsigned                     measurements_done;
+
+  function new(int num_ports = MAX_PORTS, bit loop_diff_en = 1'b1);
+    this.num_ports = num_ports;
+    this.loop_diff_en = loop_diff_en;
+    reset();
+  endfunction
+
+  // Return to the state after reset
+  function void reset();
+    reference = 1'b0;
+    id_value = '0;
+    time_on_path = '0;
+    id_known = 1'b0;
+    time_on_path_known = 1'b0;
+    time_diff_open = 1'b0;
+    dg_status_open = 1'b0;
+    rx_invalid_open = 1'b0;
+    irq_open = 1'b0;
+    delay = '0;
+    offset = '0;
+    offset_in_force = '0;
+    time_diff = '0;
+    dg_status = '0;
+    dg_ignored = '0;
+    foreach (fwd[k]) begin
+      fwd[k] = '0;
+      rxk[k] = '0;
+      rx_frac[k] = '0;
+      loopk[k] = '0;
+      hold_valid[k] = 1'b0;
+      hold_raw[k] = '0;
+      hold_code[k] = '0;
+    end
+    rx0 = '0;
+    rx_done = 1'b0;
+    rx_invalid = 1'b0;
+    rx_overrun = 1'b0;
+    rx_arm_lost = 1'b0;
+    rx_valid = '0;
+    rx_loop_range = '0;
+    meas_armed = 1'b0;
+    host_pending = 1'b0;
+    foreach (settle[g]) settle[g] = 0;
+    step_first.delete();
+    step_last.delete();
+    frame_seen = 1'b0;
+    frame_open = 1'b0;
+    frame_sof_edge = 0;
+    frame_t0 = '0;
+    frame_comp = '0;
+    frame_local = '0;
+    frame_count = 0;
+    clear_stage();
+    meas_sof_edge = 0;
+    meas_frame = 0;
+    meas_need = '0;
+    meas_last_conv = 0;
+    step_request.delete();
+    step_request_edge.delete();
+    irq_rx_done = 1'b0;
+    irq_tdiff = 1'b0;
+    irq_dg_err = 1'b0;
+    diffs_applied = 0;
+    measurements_done = 0;
+  endfunction
+
+  // Set a DG_STATUS bit, which also raises the error interrupt
+  function void dg_error(int bit_index, longint unsigned at_edge);
+    dg_status[bit_index] = 1'b1;
+    irq_dg_err = 1'b1;
+    unsettle(REG_DG_STATUS, at_edge + JOB_MARGIN);
+    unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
+  endfunction
+
+  // Frame-side bits of IRQ_STATUS, the others zero
+  function logic [31:0] irq_bits(output bit known);
+    logic [31:0] value;
+    known = !irq_open;
+    value = '0;
+    value[IRQ_RX_DONE] = irq_rx_done;
+    value[IRQ_TIME_DIFF] = irq_tdiff;
+    value[IRQ_DG_ERR] = irq_dg_err;
+    return value;
+  endfunction
+
+  function void clear_stage();
+    foreach (stage_delay[i]) stage_delay[i] = '0;
+    foreach (stage_offset[i]) stage_offset[i] = '0;
+    foreach (ref_bytes[i]) ref_bytes[i] = '0;
+    stage_delay_mask = '0;
+    stage_offset_mask = '0;
+    ref_mask = '0;
+    snap_valid = 1'b0;
+    snap_known = 1'b0;
+    snap_group = '0;
+    snap_data = '0;
+  endfunction
+
+  // Job arithmetic
+
+  // Timestamp of an event from its raw time and phase code
+  static function ts_t convert(ts_t raw, logic [3:0] code, int latency);
+    ts_t sub;
+    sub = ts_t'(latency * TICK_TS) + ts_t'(FINE_STEP_TS * int'(code)) + ts_t'(HALF_STEP_TS);
+    return raw - sub;
+  endfunction
+
+  // Raw timestamp {ns, frac[31:24]} of a system time
+  static function ts_t raw_of(logic [95:0] value);
+    return {value[95:32], value[31:24]};
+  endfunction
+
+  // Frame job: frame time, compensated time and local time
+  static function void frame_job(ts_t raw, logic [3:0] code, logic [31:0] delay_value,
+                                 logic [63:0] offset_value, output ts_t t0, output ts_t comp,
+                                 output ts_t local_time);
+    t0 = convert(raw, code, SOF_LATENCY);
+    comp = t0 - {40'b0, delay_value};
+    local_time = t0 - {offset_value, 8'h00};
+  endfunction
+
+  // Time difference job against a written time in whole ns
+  static function ts_t tdiff_job(ts_t comp, logic [63:0] written_ns, bit four_byte);
+    ts_t full;
+    logic [39:0] low;
+    full = comp - {written_ns, 8'h80};
+    if (!four_byte) return full;
+    low = full[39:0];
+    return {{32{low[39]}}, low};
+  endfunction
+
+  // True when a signed 72-bit value fits the signed 32-bit {ns[23:0], frac} range
+  static function bit fits32(ts_t value);
+    return (value[71:31] == '0) || (value[71:31] == '1);
+  endfunction
+
+  // Saturate a signed 72-bit value to the signed 32-bit range
+  static function logic [31:0] saturate32(ts_t value);
+    if (fits32(value)) return value[31:0];
+    return value[71] ? 32'h8000_0000 : 32'h7FFF_FFFF;
+  endfunction
+
+  // Offset job: step by the new offset minus the old one
+  static function logic [63:0] ofs_job(logic [63:0] new_offset, logic [63:0] old_offset);
+    ts_t diff;
+    diff = {new_offset, 8'h00} - {old_offset, 8'h00};
+    return diff[71:8];
+  endfunction
+
+  // Port conversion job and loop difference
+  static function odc_port_result_t port_job(ts_t raw, logic [3:0] code, ts_t t0,
+                                             logic [31:0] fwd_value, logic [63:0] offset_value);
+    odc_port_result_t r;
+    ts_t a;
+    ts_t sub;
+    ts_t tk_full;
+    ts_t span;
+    ts_t local_full;
+    a = {32'b0, raw[39:0]};
+    sub = ts_t'(SOF_LATENCY * TICK_TS) + ts_t'(FINE_STEP_TS * int'(code)) + ts_t'(HALF_STEP_TS);
+    tk_full = a - sub;
+    r.t_k = {32'b0, tk_full[39:0]};
+    span = r.t_k - {32'b0, t0[39:0]};
+    span = {32'b0, span[39:0]};
+    r.loop = span - {40'b0, fwd_value};
+    r.loop_flag = !fits32(r.loop);
+    local_full = r.t_k - {offset_value, 8'h00};
+    r.local_time = {32'b0, local_full[39:0]};
+    return r;
+  endfunction
+
+  // Byte of the inserted compensated time, whole ns, little-endian
+  static function logic [7:0] time_byte(ts_t comp, int index);
+    logic [63:0] ns;
+    ns = comp[71:8];
+    return ns[8*index+:8];
+  endfunction
+
+  // Steps
+
+  // Record a step strobe that lands somewhere in [first, last]
+  function void step(longint unsigned first, longint unsigned last);
+    step_first.push_back(first);
+    step_last.push_back(last);
+  endfunction
+
+  // Whether a step strobe fell in [from, to]: 0 no, 1 yes, 2 not known
+  function int step_within(longint unsigned from, longint unsigned to);
+    int result;
+    result = 0;
+    foreach (step_first[i]) begin
+      if (step_first[i] >= from && step_last[i] <= to) return 1;
+      if (step_last[i] >= from && step_first[i] <= to) result = 2;
+    end
+    return result;
+  endfunction
+
+  // Mark a register group as changing until_edge an edge
+  function void unsettle(logic [11:0] addr, longint unsigned until_edge);
+    if (settle[addr[11:3]] < until_edge) settle[addr[11:3]] = until_edge;
+  endfunction
+
+  // Register values
+
+  // Return the 8-byte group of an address; known is clear where the model
+  // does not predict it
+  function logic [63:0] group_value(logic [11:0] addr, output bit known);
+    logic [11:0] base;
+    base  = {addr[11:3], 3'b000};
+    known = 1'b1;
+    case (base)
+      12'h000: begin
+        known = id_known;
+        return {30'h0, reference, 1'b0, id_value};
+      end
+      12'h028: begin
+        known = time_on_path_known;
+        return {32'h0, time_on_path[31:0]};
+      end
+      12'h048: begin
+        known = !time_diff_open;
+        return {time_diff, delay};
+      end
+      12'h050: return offset;
+      12'h058: begin
+        known = !dg_status_open;
+        return {16'h0, dg_ignored, 24'h0, dg_status};
+      end
+      12'h100: begin
+        known = !rx_invalid_open;
+        return {rx_status(), 30'h0, host_pending, meas_armed};
+      end
+      12'h108: return rx0;
+      12'h110: return num_ports > 2 ? {rxk[2], rxk[1]} : (num_ports > 1 ? {32'h0, rxk[1]} : 64'h0);
+      12'h118: return {rx_frac_word(), num_ports > 3 ? rxk[3] : 32'h0};
+      12'h120: return loop_diff_en ? {loopk[2], loopk[1]} : 64'h0;
+      12'h128: return loop_diff_en ? {32'h0, loopk[3]} : 64'h0;
+      12'h130: return loop_diff_en ? {fwd[2], fwd[1]} : 64'h0;
+      12'h138: return loop_diff_en ? {32'h0, fwd[3]} : 64'h0;
+      default: begin
+        known = unmapped(base) && unmapped(base + 12'h4);
+        return 64'h0;
+      end
+    endcase
+  endfunction
+
+  // True for a word address that no register occupies
+  static function bit unmapped(logic [11:0] addr);
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    if (word <= 12'h00C) return 1'b0;
+    if (word >= 12'h020 && word <= 12'h028) return 1'b0;
+    if (word >= 12'h030 && word <= 12'h040) return 1'b0;
+    if (word >= 12'h048 && word <= 12'h090) return 1'b0;
+    if (word >= 12'h100 && word <= 12'h128) return 1'b0;
+    if (word >= 12'h130 && word <= 12'h138) return 1'b0;
+    if (word >= 12'h200 && word <= 12'h204) return 1'b0;
+    if (word >= 12'h208 && word <= 12'h234) return 1'b0;
+    if (word >= 12'h300 && word <= 12'h304) return 1'b0;
+    if (word >= 12'h310 && word <= 12'h330) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function logic [31:0] rx_status();
+    logic [31:0] value;
+    value = '0;
+    value[0] = rx_done;
+    value[1] = rx_invalid;
+    value[2] = rx_overrun;
+    value[3] = rx_arm_lost;
+    value[11:8] = rx_valid;
+    value[15:13] = rx_loop_range;
+    return value;
+  endfunction
+
+  function logic [31:0] rx_frac_word();
+    logic [31:0] value;
+    value = '0;
+    for (int k = 0; k < MAX_PORTS; k++) if (k < num_ports) value[8*k+:8] = rx_frac[k];
+    return value;
+  endfunction
+
+  // Expected 32-bit register at an edge; known is clear while it may still change
+  function logic [31:0] reg_value(logic [11:0] addr, longint unsigned at_edge, output bit known);
+    logic [63:0] group;
+    group = group_value(addr, known);
+    if (at_edge < settle[addr[11:3]]) known = 1'b0;
+    return addr[2] ? group[63:32] : group[31:0];
+  endfunction
+
+  // Frame events
+
+  // Port-0 start of frame sampled at an edge; a frame end in the same clock
+  // counts as the abort that the start of frame causes
+  function void sof0(longint unsigned at_edge, ts_t raw, logic [3:0] code);
+    // Close the running measurement with the ports that never came back
+    if (meas_armed && meas_frame == frame_count) complete(at_edge);
+
+    // Abort the open frame
+    if (frame_open) dg_error(3, at_edge);
+
+    frame_seen = 1'b1;
+    frame_open = 1'b1;
+    frame_count++;
+    frame_sof_edge = at_edge;
+    frame_job(raw, code, delay, offset_in_force, frame_t0, frame_comp, frame_local);
+    clear_stage();
+    foreach (hold_valid[k]) hold_valid[k] = 1'b0;
+
+    // Start a pending host arm on this frame
+    if (host_pending) begin
+      host_pending = 1'b0;
+      start_measurement(at_edge);
+    end
+  endfunction
+
+  // Start of frame on a downstream port
+  function void sofk(longint unsigned at_edge, int port, ts_t raw, logic [3:0] code);
+    if (port < 1 || port >= num_ports) return;
+    if (!frame_seen || at_edge == frame_sof_edge || hold_valid[port]) return;
+    hold_valid[port] = 1'b1;
+    hold_raw[port]   = raw;
+    hold_code[port]  = code;
+    if (meas_armed && meas_frame == frame_count && meas_need[port]) convert_port(at_edge, port);
+  endfunction
+
+  // Start a measurement on the current frame
+  function void start_measurement(longint unsigned at_edge);
+    meas_armed = 1'b1;
+    meas_frame = frame_count;
+    meas_sof_edge = frame_sof_edge;
+    rx_done = 1'b0;
+    rx_invalid = 1'b0;
+    rx_valid = '0;
+    rx_loop_range = '0;
+    rx_invalid_open = 1'b0;
+    rx0 = frame_local[71:8];
+    rx_frac[0] = frame_local[7:0];
+    rx_valid[0] = 1'b1;
+    meas_last_conv = (at_edge > frame_sof_edge) ? at_edge : frame_sof_edge;
+    meas_need = '0;
+    for (int k = 1; k < MAX_PORTS; k++) if (k < num_ports) meas_need[k] = 1'b1;
+    unsettle(REG_RX_ARM, at_edge + JOB_MARGIN);
+    unsettle(REG_RX0_LO, at_edge + JOB_MARGIN);
+    unsettle(REG_RX_FRAC, at_edge + JOB_MARGIN);
+    for (int k = 1; k < MAX_PORTS; k++) begin
+      if (meas_need[k] && hold_valid[k]) convert_port(at_edge, k);
+    end
+    if (meas_need == '0) complete(at_edge);
+  endfunction
+
+  // Convert a held capture of the running measurement
+  function void convert_port(longint unsigned at_edge, int port);
+    odc_port_result_t r;
+    logic [11:0] rx_addr;
+    logic [11:0] loop_addr;
+    r = port_job(hold_raw[port], hold_code[port], frame_t0, fwd[port], offset_in_force);
+    rxk[port] = r.local_time[39:8];
+    rx_frac[port] = r.local_time[7:0];
+    rx_valid[port] = 1'b1;
+    if (loop_diff_en) begin
+      loopk[port] = saturate32(r.loop);
+      rx_loop_range[port] = r.loop_flag;
+    end
+    meas_need[port] = 1'b0;
+    if (at_edge > meas_last_conv) meas_last_conv = at_edge;
+    rx_addr   = REG_RX1 + 12'(4 * (port - 1));
+    loop_addr = REG_LOOP1 + 12'(4 * (port - 1));
+    unsettle(rx_addr, at_edge + JOB_MARGIN);
+    unsettle(loop_addr, at_edge + JOB_MARGIN);
+    unsettle(REG_RX_FRAC, at_edge + JOB_MARGIN);
+    unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
+    if (meas_need == '0) complete(at_edge);
+  endfunction
+
+  // Finish the running measurement
+  function void complete(longint unsigned at_edge);
+    int stepped;
+    stepped = step_within(meas_sof_edge, meas_last_conv + JOB_MARGIN);
+    if (stepped == 1 && step_within(meas_sof_edge, meas_last_conv) == 0) stepped = 2;
+    meas_armed = 1'b0;
+    meas_need = '0;
+    rx_done = 1'b1;
+    rx_invalid = (stepped == 1);
+    rx_invalid_open = (stepped == 2);
+    irq_rx_done = 1'b1;
+    unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
+    measurements_done++;
+    unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
+  endfunction
+
+  // Host arm, pending until_edge the next port-0 start of frame
+  function void host_arm(longint unsigned at_edge);
+    host_pending = 1'b1;
+    unsettle(REG_RX_ARM, at_edge + PATH_MARGIN);
+  endfunction
+
+  // Byte strobe; returns the expected read byte, with predicted clear where
+  // the model does not know it
+  function logic [7:0] byte_strobe(longint unsigned at_edge, logic [11:0] addr, bit rd, bit wr,
+                                   logic [7:0] wdata, output bit predicted);
+    logic [7:0] rdata;
+    predicted = rd;
+    rdata = 8'h00;
+    if (!frame_open) return rdata;
+
+    // Read from the frame time or the group snapshot
+    if (rd) begin
+      if (addr >= REG_SYSTIME_LO && addr < REG_SYSTIME_LO + 8) begin
+        rdata = time_byte(frame_comp, int'(addr[2:0]));
+      end else begin
+        if (!snap_valid || snap_group != addr[11:3]) begin
+          snap_valid = 1'b1;
+          snap_group = addr[11:3];
+          snap_data  = group_value(addr, snap_known);
+          if (at_edge + 2 < settle[addr[11:3]]) snap_known = 1'b0;
+        end
+        rdata = snap_data[8*addr[2:0]+:8];
+        predicted = snap_known;
+      end
+    end
+
+    // Collect writes
+    if (wr) begin
+      if (addr >= REG_SYSTIME_LO && addr < REG_SYSTIME_LO + 8) begin
+        ref_bytes[addr[2:0]] = wdata;
+        ref_mask[addr[2:0]]  = 1'b1;
+      end else if (addr >= REG_DELAY && addr < REG_DELAY + 4) begin
+        stage_delay[addr[1:0]] = wdata;
+        stage_delay_mask[addr[1:0]] = 1'b1;
+      end else if (addr >= REG_OFFSET_LO && addr < REG_OFFSET_LO + 8) begin
+        stage_offset[addr[2:0]] = wdata;
+        stage_offset_mask[addr[2:0]] = 1'b1;
+      end else if (addr >= REG_RX_ARM && addr < REG_RX_ARM + 4) begin
+        dg_arm(at_edge + 2);
+      end else begin
+        if (dg_ignored != 16'hFFFF) dg_ignored++;
+        dg_error(7, at_edge);
+      end
+    end
+    return rdata;
+  endfunction
+
+  // Datagram arm of the current frame
+  function void dg_arm(longint unsigned at_edge);
+    host_pending = 1'b0;
+    unsettle(REG_RX_ARM, at_edge + PATH_MARGIN);
+    if (meas_armed && meas_frame == frame_count) return;
+    if (meas_armed) begin
+      rx_arm_lost = 1'b1;
+      return;
+    end
+    start_measurement(at_edge);
+  endfunction
+
+  // Frame end with its status
+  function void frame_end(longint unsigned at_edge, bit ok);
+    bit has_diff;
+    bit four_byte;
+    if (!frame_open) return;
+    frame_open = 1'b0;
+    unsettle(REG_DG_STATUS, at_edge + JOB_MARGIN);
+    if (!ok) begin
+      dg_error(2, at_edge);
+      clear_stage();
+      return;
+    end
+
+    // Decide the reference write
+    has_diff  = 1'b0;
+    four_byte = 1'b0;
+    if (ref_mask == 8'h0F) begin
+      has_diff  = 1'b1;
+      four_byte = 1'b1;
+    end else if (ref_mask == 8'hFF) begin
+      has_diff = 1'b1;
+    end else if (ref_mask != 8'h00) begin
+      dg_error(4, at_edge);
+    end
+    if (has_diff) begin
+      logic [63:0] written;
+      int stale;
+      ts_t diff;
+      for (int i = 0; i < 8; i++) written[8*i+:8] = ref_bytes[i];
+      if (four_byte) written[63:32] = '0;
+      diff  = tdiff_job(frame_comp, written, four_byte);
+      stale = step_within(frame_sof_edge, at_edge + JOB_MARGIN);
+      if (stale == 1 && step_within(frame_sof_edge, at_edge) == 0) stale = 2;
+      if (stale == 1) begin
+        dg_error(5, at_edge);
+      end else if (stale == 2) begin
+        time_diff_open = 1'b1;
+        dg_status_open = 1'b1;
+        irq_open = 1'b1;
+      end else begin
+        time_diff = saturate32(diff);
+        time_diff_open = 1'b0;
+        if (!fits32(diff)) dg_error(6, at_edge);
+        irq_tdiff = 1'b1;
+        unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
+        diffs_applied++;
+      end
+      unsettle(REG_TIME_DIFF, at_edge + JOB_MARGIN);
+    end
+
+    // Commit the staged delay and offset bytes
+    if (stage_delay_mask != '0) begin
+      for (int i = 0; i < 4; i++) if (stage_delay_mask[i]) delay[8*i+:8] = stage_delay[i];
+      unsettle(REG_DELAY, at_edge + PATH_MARGIN);
+    end
+    if (stage_offset_mask != '0) begin
+      for (int i = 0; i < 8; i++) if (stage_offset_mask[i]) offset[8*i+:8] = stage_offset[i];
+      unsettle(REG_OFFSET_LO, at_edge + PATH_MARGIN);
+      apply_offset(at_edge + 2);
+    end
+    clear_stage();
+  endfunction
+
+  // Follow OFFSET with the offset in force and request the step
+  function void apply_offset(longint unsigned at_edge);
+    logic [63:0] delta;
+    delta = ofs_job(offset, offset_in_force);
+    offset_in_force = offset;
+    if (delta != '0) begin
+      step_request.push_back(delta);
+      step_request_edge.push_back(at_edge);
+    end
+  endfunction
+
+  // Host writes that reach the unit at an edge
+  function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
+    delay = value;
+    unsettle(REG_DELAY, at_edge + 1);
+  endfunction
+
+  function void host_write_offset(longint unsigned at_edge, logic [63:0] value);
+    offset = value;
+    unsettle(REG_OFFSET_LO, at_edge + 1);
+    apply_offset(at_edge);
+  endfunction
+
+  function void host_write_fwd(longint unsigned at_edge, int port, logic [31:0] value);
+    if (port >= 1 && port < MAX_PORTS && loop_diff_en) fwd[port] = value;
+    unsettle(REG_FWD1, at_edge + 1);
+    unsettle(REG_FWD3, at_edge + 1);
+  endfunction
+
+  function void host_clear_dg_status(longint unsigned at_edge, logic [7:0] mask);
+    dg_status &= ~mask;
+    if (mask[5] && mask[6]) dg_status_open = 1'b0;
+    unsettle(REG_DG_STATUS, at_edge + 1);
+  endfunction
+
+  function void host_clear_dg_ignored(longint unsigned at_edge);
+    dg_ignored = '0;
+    unsettle(REG_DG_IGNORED, at_edge + 1);
+  endfunction
+
+  function void host_clear_irq(longint unsigned at_edge, logic [31:0] mask);
+    if (mask[IRQ_RX_DONE]) irq_rx_done = 1'b0;
+    if (mask[IRQ_TIME_DIFF]) irq_tdiff = 1'b0;
+    if (mask[IRQ_DG_ERR]) irq_dg_err = 1'b0;
+    if (mask[IRQ_TIME_DIFF] && mask[IRQ_DG_ERR]) irq_open = 1'b0;
+    unsettle(REG_IRQ_STATUS, at_edge + 1);
+  endfunction
+
+  function void host_clear_rx_status(longint unsigned at_edge, logic [3:0] mask);
+    if (mask[0]) rx_done = 1'b0;
+    if (mask[1]) rx_invalid = 1'b0;
+    if (mask[2]) rx_overrun = 1'b0;
+    if (mask[3]) rx_arm_lost = 1'b0;
+    unsettle(REG_RX_STATUS, at_edge + 1);
+  endfunction
+endclass

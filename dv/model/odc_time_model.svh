@@ -1,0 +1,730 @@
+// Otley-DC time base and host register model
+
+// Time base: T(X) is the time held in the clock that ends at edge X
+class odc_time_model;
+
+  typedef enum {
+    LAND_LOAD,
+    LAND_STEP,
+    LAND_TRIM
+  } landing_e;
+
+  typedef struct {
+    longint unsigned land_edge;
+    landing_e        kind;
+    logic [63:0]     value;
+  } landing_t;
+
+  typedef struct {
+    longint unsigned start_edge;
+    logic [95:0]     start_time;
+    int signed       trim;
+  } segment_t;
+
+  localparam int unsigned LAND_DELAY = 3;
+  localparam int unsigned HISTORY = 4096;
+
+  logic            [95:0] ref_time;
+  longint unsigned        ref_edge;
+  int signed              trim;
+  landing_t               pending       [$];
+  segment_t               history       [$];
+  longint unsigned        unknown_until;
+  longint unsigned        strobe_edges  [$];
+
+  function new();
+    reset(0);
+  endfunction
+
+  // The first clock after reset ends at edge first_edge and holds zero
+  function void reset(longint unsigned first_edge);
+    ref_time = '0;
+    ref_edge = first_edge;
+    trim = 0;
+    pending.delete();
+    history.delete();
+    strobe_edges.delete();
+    unknown_until = 0;
+    save_segment();
+  endfunction
+
+  function void save_segment();
+    segment_t item;
+    item.start_edge = ref_edge;
+    item.start_time = ref_time;
+    item.trim = trim;
+    if (history.size() != 0 && history[$].start_edge == ref_edge) void'(history.pop_back());
+    history.push_back(item);
+    if (history.size() > HISTORY) void'(history.pop_front());
+  endfunction
+
+  function logic [95:0] increment_of(int signed value);
+    return {64'd1, NOMINAL_FRAC} + {{64{value[31]}}, value};
+  endfunction
+
+  function logic [95:0] increment();
+    return increment_of(trim);
+  endfunction
+
+  // Time without landings after the reference edge
+  function logic [95:0] nominal(longint unsigned x);
+    return ref_time + 96'(x - ref_edge) * increment();
+  endfunction
+
+  function void apply_landings(longint unsigned x);
+    while (pending.size() != 0 && pending[0].land_edge <= x) begin
+      landing_t next;
+      next = pending.pop_front();
+      case (next.kind)
+        LAND_LOAD: ref_time = {next.value, 32'h0};
+        LAND_STEP: ref_time = nominal(next.land_edge) + {next.value, 32'h0};
+        default: begin
+          ref_time = nominal(next.land_edge);
+          trim = int'(next.value);
+        end
+      endcase
+      ref_edge = next.land_edge;
+      save_segment();
+    end
+  endfunction
+
+  // T(x), for any clock since reset that the history still holds
+  function logic [95:0] at(longint unsigned x);
+    apply_landings(x);
+    if (x >= ref_edge) return nominal(x);
+    for (int i = history.size() - 1; i >= 0; i--)
+    if (history[i].start_edge <= x)
+      return history[i].start_time + 96'(x - history[i].start_edge) * increment_of(history[i].trim);
+    $error("time model: clock %0d is before the kept history", x);
+    return 'x;
+  endfunction
+
+  function bit known(longint unsigned x);
+    return x >= unknown_until;
+  endfunction
+
+  // Insert a landing, keeping landings of one edge in arrival order
+  function void add_landing(landing_t item);
+    int index;
+    index = pending.size();
+    while (index > 0 && pending[index-1].land_edge > item.land_edge) index--;
+    pending.insert(index, item);
+    if (item.kind != LAND_TRIM && (strobe_edges.size() == 0 || strobe_edges[$] != item.land_edge))
+      strobe_edges.push_back(item.land_edge);
+  endfunction
+
+  // Host load on the register path in clock path_edge; returns the strobe edge
+  function longint unsigned host_load(longint unsigned path_edge, logic [63:0] value);
+    landing_t item;
+    item.land_edge = path_edge + LAND_DELAY;
+    item.kind = LAND_LOAD;
+    item.value = value;
+    add_landing(item);
+    return item.land_edge;
+  endfunction
+
+  // Host or offset step arriving in clock path_edge; a zero step is dropped
+  // and returns 0
+  function longint unsigned host_step(longint unsigned path_edge, logic [63:0] value);
+    landing_t item;
+    if (value == 0) return 0;
+    item.land_edge = path_edge + LAND_DELAY;
+    item.kind = LAND_STEP;
+    item.value = value;
+    add_landing(item);
+    return item.land_edge;
+  endfunction
+
+  // Trim presented in clock k; it first advances the time from clock k+1 to
+  // clock k+2
+  function void present_trim(longint unsigned k, int signed value);
+    landing_t item;
+    item.land_edge = k + 1;
+    item.kind = LAND_TRIM;
+    item.value = 64'(value);
+    add_landing(item);
+  endfunction
+
+  // Offset step whose landing is only known to fall before window_end. The
+  // time is taken as stepped at once and flagged unknown until window_end.
+  function void offset_step_window(longint unsigned path_edge, longint unsigned window_end,
+                                   logic [63:0] value);
+    landing_t item;
+    if (value == 0) return;
+    item.land_edge = path_edge + 1;
+    item.kind = LAND_STEP;
+    item.value = value;
+    add_landing(item);
+    if (window_end > unknown_until) unknown_until = window_end;
+  endfunction
+
+  function ts_t timestamp(longint unsigned x);
+    logic [95:0] now;
+    now = at(x);
+    return {now[95:32], now[31:24]};
+  endfunction
+
+endclass
+
+// Register map as the host sees it through APB
+class odc_host_model;
+
+  typedef struct {
+    longint unsigned edge_number;
+    logic [14:0]     set_bits;
+  } irq_event_t;
+
+  typedef enum {
+    DG_DELAY,
+    DG_OFFSET,
+    DG_ARM
+  } dg_kind_e;
+
+  typedef struct {
+    longint unsigned path_edge;
+    dg_kind_e        kind;
+    logic [63:0]     data;
+    logic [7:0]      strb;
+  } dg_write_t;
+
+  localparam int unsigned OFFSET_WINDOW = 64;
+  localparam int unsigned DG_STATUS_WINDOW = 8;
+  localparam int unsigned RX_DONE_WINDOW = 4;
+
+  // Build
+  int unsigned            num_ports;
+  bit                     sync1_en;
+  int unsigned            num_latch;
+  bit                     fine_en;
+  bit                     holdover_en;
+  bit                     loop_diff_en;
+
+  odc_time_model          time_base;
+
+  // Host interface registers
+  logic            [ 1:0] ctrl;
+  logic            [14:0] irq_enable;
+  logic            [14:0] irq_status;
+  logic            [14:0] irq_unknown;
+  longint unsigned        irq_unknown_until;
+  irq_event_t             irq_events                   [  $];
+
+  // Snapshot, fraction store and staging
+  bit                     snap_valid;
+  logic            [11:3] snap_group;
+  logic            [31:0] snap_high;
+  bit                     snap_known;
+  logic            [31:0] frac_store;
+  bit                     stage_valid;
+  logic            [11:3] stage_group;
+  logic            [31:0] stage_data;
+  logic            [ 3:0] stage_strb;
+
+  // Registers of other units that host traffic can reach without frames
+  logic            [31:0] delay;
+  logic            [63:0] offset;
+  logic            [ 7:0] dg_status;
+  logic            [15:0] dg_ignored;
+  logic            [31:0] fwd                          [1:3];
+  bit                     rx_pending;
+  logic            [63:0] sync0_start;
+  logic            [31:0] sync0_cycle;
+  logic            [17:0] sync0_width;
+  logic            [31:0] sync1_shift;
+  logic            [15:0] sync1_div;
+
+  // Datagram engine as a master of the register path
+  bit                     dg_compete[longint unsigned];
+  dg_write_t              dg_writes                    [  $];
+  bit                     dg_frame_open;
+  bit                     dg_had_frame;
+  bit                     dg_snap_valid;
+  logic            [11:3] dg_snap_group;
+  logic            [31:0] dg_delay_data;
+  logic            [ 3:0] dg_delay_strb;
+  logic            [63:0] dg_offset_data;
+  logic            [ 7:0] dg_offset_strb;
+
+  // Receive measurement state as RX_ARM shows it
+  bit                     rx_armed;
+  bit                     rx_frame_armed;
+  longint unsigned        rx_settle_edge;
+
+  function new(int unsigned num_ports, bit sync1_en, int unsigned num_latch, bit fine_en,
+               bit holdover_en, bit loop_diff_en);
+    this.num_ports = num_ports;
+    this.sync1_en = sync1_en;
+    this.num_latch = num_latch;
+    this.fine_en = fine_en;
+    this.holdover_en = holdover_en;
+    this.loop_diff_en = loop_diff_en;
+    time_base = new();
+    reset(0);
+  endfunction
+
+  // Reset released so that edge first_edge samples it high
+  function void reset(longint unsigned first_edge);
+    time_base.reset(first_edge);
+    ctrl = '0;
+    irq_enable = '0;
+    irq_status = '0;
+    irq_unknown = '0;
+    irq_unknown_until = 0;
+    irq_events.delete();
+    snap_valid = 1'b0;
+    snap_group = '0;
+    snap_high = '0;
+    snap_known = 1'b1;
+    frac_store = '0;
+    stage_valid = 1'b0;
+    stage_group = '0;
+    stage_data = '0;
+    stage_strb = '0;
+    delay = '0;
+    offset = '0;
+    dg_status = '0;
+    dg_ignored = '0;
+    foreach (fwd[k]) fwd[k] = '0;
+    rx_pending  = 1'b0;
+    sync0_start = '0;
+    sync0_cycle = '0;
+    sync0_width = '0;
+    sync1_shift = '0;
+    sync1_div   = 16'd1;
+    dg_compete.delete();
+    dg_writes.delete();
+    dg_frame_open = 1'b0;
+    dg_had_frame = 1'b0;
+    dg_snap_valid = 1'b0;
+    dg_snap_group = '0;
+    dg_delay_data = '0;
+    dg_delay_strb = '0;
+    dg_offset_data = '0;
+    dg_offset_strb = '0;
+    rx_armed = 1'b0;
+    rx_frame_armed = 1'b0;
+    rx_settle_edge = 0;
+  endfunction
+
+  function logic [31:0] id_value();
+    logic [31:0] value;
+    value = '0;
+    value[2:0] = 3'(num_ports);
+    value[5:4] = 2'(num_latch);
+    value[8] = sync1_en;
+    value[9] = fine_en;
+    value[10] = holdover_en;
+    value[11] = loop_diff_en;
+    value[23:16] = ODC_VERSION;
+    value[31:24] = ODC_ID_MAGIC;
+    return value;
+  endfunction
+
+  // Word addresses of the register map
+  function bit mapped(logic [11:0] addr);
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    if (word <= 12'h00C) return 1'b1;
+    if (word >= 12'h020 && word <= 12'h028) return 1'b1;
+    if (word >= 12'h030 && word <= 12'h040) return 1'b1;
+    if (word >= 12'h048 && word <= 12'h090) return 1'b1;
+    if (word >= 12'h100 && word <= 12'h128) return 1'b1;
+    if (word >= 12'h130 && word <= 12'h138) return 1'b1;
+    if (word >= 12'h200 && word <= 12'h208) return 1'b1;
+    if (word >= 12'h210 && word <= 12'h234) return 1'b1;
+    if (word == 12'h300 || word == 12'h304) return 1'b1;
+    if (word >= 12'h310 && word <= 12'h330) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit fwd_built(int k);
+    return loop_diff_en && k < int'(num_ports);
+  endfunction
+
+  // Timed interrupt events
+  function void add_irq_event(longint unsigned edge_number, logic [14:0] bits);
+    irq_event_t item;
+    int index;
+    item.edge_number = edge_number;
+    item.set_bits = bits;
+    index = irq_events.size();
+    while (index > 0 && irq_events[index-1].edge_number > edge_number) index--;
+    irq_events.insert(index, item);
+  endfunction
+
+  // Apply every update of an edge before clock x, so the state is the one
+  // held in clock x
+  function void settle(longint unsigned x);
+    while (dg_writes.size() != 0 && dg_writes[0].path_edge < x)
+    apply_dg_write(dg_writes.pop_front());
+    while (irq_events.size() != 0 && irq_events[0].edge_number < x) begin
+      irq_event_t item;
+      item = irq_events.pop_front();
+      irq_status |= item.set_bits;
+    end
+    if (irq_unknown != 0 && x > irq_unknown_until) begin
+      irq_status |= irq_unknown;
+      irq_unknown = '0;
+    end
+  endfunction
+
+  // Expected o_irq in clock x, with known = 0 where it cannot be predicted
+  function void irq_output(longint unsigned x, output logic value, output bit known);
+    settle(x - 1);
+    value = |(irq_status & irq_enable);
+    known = (irq_unknown & irq_enable) == 0 || value;
+  endfunction
+
+  function logic [63:0] group_value(logic [11:3] group, longint unsigned x, output bit known);
+    logic [95:0] now;
+    known = 1'b1;
+    case ({
+      group, 3'b000
+    })
+      REG_SYSTIME_LO: begin
+        now   = time_base.at(x);
+        known = time_base.known(x);
+        return now[95:32];
+      end
+      REG_OFFSET_LO: return offset;
+      REG_SYNC0_START_LO: return sync0_start;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Value of a 32-bit register word as the host or a datagram reads it
+  function logic [31:0] word_value(logic [11:0] word);
+    case (word)
+      REG_ID: return id_value();
+      REG_CTRL: return {30'b0, ctrl};
+      REG_IRQ_STATUS: return {17'b0, irq_status};
+      REG_IRQ_ENABLE: return {17'b0, irq_enable};
+      REG_SYSTIME_FRAC: return frac_store;
+      REG_TRIM: return time_base.trim;
+      REG_DELAY: return delay;
+      REG_DG_STATUS: return {24'b0, dg_status};
+      REG_DG_IGNORED: return {16'b0, dg_ignored};
+      REG_RX_ARM: return {30'b0, rx_pending, rx_armed};
+      REG_FWD1: return fwd_built(1) ? fwd[1] : '0;
+      REG_FWD2: return fwd_built(2) ? fwd[2] : '0;
+      REG_FWD3: return fwd_built(3) ? fwd[3] : '0;
+      REG_SYNC0_CYCLE: return sync0_cycle;
+      REG_SYNC0_WIDTH: return {14'b0, sync0_width};
+      REG_SYNC1_SHIFT: return sync1_en ? sync1_shift : '0;
+      REG_SYNC1_DIV: return sync1_en ? {16'b0, sync1_div} : '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Group of two 32-bit registers as a datagram read sees it in clock x
+  function logic [63:0] peek_group(logic [11:3] group, longint unsigned x);
+    settle(x);
+    return {word_value({group, 3'b100}), word_value({group, 3'b000})};
+  endfunction
+
+  // Host read on the register path in clock x
+  function void read(logic [11:0] addr, longint unsigned x, output logic [31:0] data,
+                     output logic [31:0] care, output logic slverr);
+    logic [11:0] word;
+    logic [11:3] group;
+    logic [63:0] value64;
+    logic [95:0] now;
+    bit          known;
+
+    settle(x);
+    word   = {addr[11:2], 2'b00};
+    group  = word[11:3];
+    data   = '0;
+    care   = '1;
+    slverr = !mapped(word);
+    if (slverr) return;
+
+    if (is_reg64(group)) begin
+      value64 = group_value(group, x, known);
+      if (!word[2]) begin
+        data = value64[31:0];
+        if (!known) care = '0;
+        snap_valid = 1'b1;
+        snap_group = group;
+        snap_high  = value64[63:32];
+        snap_known = known;
+        if (word == REG_SYSTIME_LO) begin
+          now = time_base.at(x);
+          frac_store = now[31:0];
+        end
+      end else if (snap_valid && snap_group == group) begin
+        data = snap_high;
+        if (!snap_known) care = '0;
+        snap_valid = 1'b0;
+      end else begin
+        data = value64[63:32];
+        if (!known) care = '0;
+      end
+      return;
+    end
+
+    data = word_value(word);
+    if (word == REG_IRQ_STATUS) care = ~{17'b0, irq_unknown};
+    if (word == REG_RX_ARM && x < rx_settle_edge) care[0] = 1'b0;
+  endfunction
+
+  // Mark interrupt bits whose event clock is not known before window_end
+  function void irq_event_window(logic [14:0] bits, longint unsigned window_end);
+    irq_unknown |= bits;
+    if (window_end > irq_unknown_until) irq_unknown_until = window_end;
+  endfunction
+
+  // Datagram write bytes that the engine ignores, seen by clock x
+  function void datagram_ignored(int unsigned count, longint unsigned x);
+    dg_ignored   = (32'(dg_ignored) + count > 65535) ? 16'hFFFF : 16'(32'(dg_ignored) + count);
+    dg_status[7] = 1'b1;
+    irq_event_window(15'(1) << IRQ_DG_ERR, x);
+  endfunction
+
+  // Clock in which a host access whose setup phase is sampled at edge setup
+  // is placed: the first clock from the setup clock on in which no datagram
+  // access competes. It is on the path in the next clock.
+  function longint unsigned host_place(longint unsigned setup);
+    longint unsigned clock;
+    clock = setup;
+    while (dg_compete.exists(clock)) clock++;
+    return clock;
+  endfunction
+
+  // Datagram access competing in clock c, on the path in clock c + 1
+  function void dg_access(longint unsigned c);
+    dg_compete[c] = 1'b1;
+  endfunction
+
+  function void dg_queue(longint unsigned path_edge, dg_kind_e kind, logic [63:0] data,
+                         logic [7:0] strb);
+    dg_write_t item;
+    int index;
+    item.path_edge = path_edge;
+    item.kind = kind;
+    item.data = data;
+    item.strb = strb;
+    index = dg_writes.size();
+    while (index > 0 && dg_writes[index-1].path_edge > path_edge) index--;
+    dg_writes.insert(index, item);
+  endfunction
+
+  // A measurement starts for the current frame
+  function void rx_start(longint unsigned x);
+    rx_pending = 1'b0;
+    rx_frame_armed = 1'b1;
+    rx_armed = 1'b1;
+    // One built port completes as soon as port 0 is written
+    if (num_ports == 1) begin
+      rx_armed = 1'b0;
+      rx_settle_edge = x + RX_DONE_WINDOW;
+      irq_event_window(15'(1) << IRQ_RX_DONE, x + RX_DONE_WINDOW);
+    end
+  endfunction
+
+  // Apply a datagram write at the end of its path clock
+  function void apply_dg_write(dg_write_t item);
+    logic [63:0] old_offset;
+    case (item.kind)
+      DG_DELAY: delay = merge(delay, item.data[31:0], item.strb[3:0]);
+      DG_OFFSET: begin
+        old_offset = offset;
+        offset = {
+          merge(offset[63:32], item.data[63:32], item.strb[7:4]),
+          merge(offset[31:0], item.data[31:0], item.strb[3:0])
+        };
+        if (offset != old_offset) begin
+          time_base.offset_step_window(item.path_edge, item.path_edge + OFFSET_WINDOW,
+                                       offset - old_offset);
+          irq_event_window(15'(1) << IRQ_STEP, item.path_edge + OFFSET_WINDOW);
+        end
+      end
+      default: begin
+        // Arm the current frame once; a later arm of the same frame has no effect
+        if (dg_had_frame && !rx_frame_armed) rx_start(item.path_edge);
+      end
+    endcase
+  endfunction
+
+  // Port-0 start of frame sampled at edge n, with the path idle around it
+  function void dg_start_of_frame(longint unsigned n);
+    settle(n);
+    if (dg_frame_open) begin
+      dg_status[3] = 1'b1;
+      irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
+    end
+    dg_frame_open  = 1'b1;
+    dg_had_frame   = 1'b1;
+    dg_snap_valid  = 1'b0;
+    dg_delay_strb  = '0;
+    dg_offset_strb = '0;
+
+    // Close a measurement of the previous frame and take a pending host arm
+    if (rx_armed) irq_event_window(15'(1) << IRQ_RX_DONE, n + RX_DONE_WINDOW);
+    rx_armed = 1'b0;
+    rx_frame_armed = 1'b0;
+    if (rx_pending) rx_start(n);
+  endfunction
+
+  // Datagram read strobe sampled at edge n. Returns the clock in which its
+  // group is read on the path, or 0 when the strobe makes no access.
+  function longint unsigned dg_read_strobe(logic [11:0] addr, longint unsigned n);
+    if (!dg_frame_open) return 0;
+    if (addr >= REG_SYSTIME_LO && addr <= REG_SYSTIME_HI + 12'h3) return 0;
+    if (dg_snap_valid && dg_snap_group == addr[11:3]) return 0;
+    dg_snap_valid = 1'b1;
+    dg_snap_group = addr[11:3];
+    dg_access(n + 1);
+    return n + 2;
+  endfunction
+
+  // Datagram write strobe sampled at edge n (not a system-time byte)
+  function void dg_write_strobe(logic [11:0] addr, logic [7:0] data, longint unsigned n);
+    if (!dg_frame_open) return;
+    if (addr >= REG_SYSTIME_LO && addr <= REG_SYSTIME_HI + 12'h3) begin
+      $error("host model: reference writes are not modeled (byte 0x%03h)", addr);
+      return;
+    end
+    if (addr[11:2] == REG_DELAY[11:2]) begin
+      dg_delay_data[8*addr[1:0]+:8] = data;
+      dg_delay_strb[addr[1:0]] = 1'b1;
+    end else if (addr[11:3] == REG_OFFSET_LO[11:3]) begin
+      dg_offset_data[8*addr[2:0]+:8] = data;
+      dg_offset_strb[addr[2:0]] = 1'b1;
+    end else if (addr[11:2] == REG_RX_ARM[11:2]) begin
+      dg_access(n + 1);
+      dg_queue(n + 2, DG_ARM, '0, '0);
+    end else begin
+      datagram_ignored(1, n + DG_STATUS_WINDOW);
+    end
+  endfunction
+
+  // Frame end sampled at edge n; a good one commits DELAY, then OFFSET
+  function void dg_frame_end(bit ok, longint unsigned n);
+    longint unsigned clock;
+    if (!dg_frame_open) return;
+    dg_frame_open = 1'b0;
+    clock = n + 1;
+    if (!ok) begin
+      dg_status[2] = 1'b1;
+      irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
+    end else begin
+      if (dg_delay_strb != 0) begin
+        dg_access(clock);
+        dg_queue(clock + 1, DG_DELAY, {32'h0, dg_delay_data}, {4'h0, dg_delay_strb});
+        clock++;
+      end
+      if (dg_offset_strb != 0) begin
+        dg_access(clock);
+        dg_queue(clock + 1, DG_OFFSET, dg_offset_data, dg_offset_strb);
+      end
+    end
+    dg_delay_strb  = '0;
+    dg_offset_strb = '0;
+  endfunction
+
+  function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    return value;
+  endfunction
+
+  function logic [31:0] strb_mask(logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Host write on the register path in clock x
+  function void write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, longint unsigned x,
+                      output logic slverr);
+    logic            [11:0] word;
+    logic            [11:3] group;
+    logic            [63:0] wdata;
+    logic            [ 7:0] wstrb;
+    logic            [63:0] old_offset;
+    longint unsigned        strobe_edge;
+
+    settle(x);
+    word   = {addr[11:2], 2'b00};
+    group  = word[11:3];
+    slverr = !mapped(word);
+    if (slverr) return;
+
+    // Stage low words and forward whole groups
+    if (is_reg64(group)) begin
+      if (!word[2]) begin
+        stage_valid = 1'b1;
+        stage_group = group;
+        stage_data  = data;
+        stage_strb  = strb;
+        return;
+      end
+      if (stage_valid && stage_group == group) begin
+        wdata = {data, stage_data};
+        wstrb = {strb, stage_strb};
+        stage_valid = 1'b0;
+      end else begin
+        wdata = {data, 32'h0};
+        wstrb = {strb, 4'h0};
+      end
+      case ({
+        group, 3'b000
+      })
+        REG_LOAD_LO: begin
+          if (strb != 0) begin
+            strobe_edge =
+                time_base.host_load(x, wdata & {strb_mask(wstrb[7:4]), strb_mask(wstrb[3:0])});
+            add_irq_event(strobe_edge, 15'(1) << IRQ_STEP);
+          end
+        end
+        REG_STEP_LO: begin
+          if (strb != 0) begin
+            strobe_edge =
+                time_base.host_step(x, wdata & {strb_mask(wstrb[7:4]), strb_mask(wstrb[3:0])});
+            if (strobe_edge != 0) add_irq_event(strobe_edge, 15'(1) << IRQ_STEP);
+          end
+        end
+        REG_OFFSET_LO: begin
+          old_offset = offset;
+          offset = {
+            merge(offset[63:32], wdata[63:32], wstrb[7:4]),
+            merge(offset[31:0], wdata[31:0], wstrb[3:0])
+          };
+          if (offset != old_offset) begin
+            time_base.offset_step_window(x, x + OFFSET_WINDOW, offset - old_offset);
+            irq_event_window(15'(1) << IRQ_STEP, x + OFFSET_WINDOW);
+          end
+        end
+        REG_SYNC0_START_LO: begin
+          sync0_start = {
+            merge(sync0_start[63:32], wdata[63:32], wstrb[7:4]),
+            merge(sync0_start[31:0], wdata[31:0], wstrb[3:0])
+          };
+        end
+        default: ;
+      endcase
+      return;
+    end
+
+    case (word)
+      REG_CTRL: ctrl = 2'(merge({30'b0, ctrl}, data, strb));
+      REG_IRQ_STATUS: irq_status &= ~(15'(data & strb_mask(strb)));
+      REG_IRQ_ENABLE: irq_enable = 15'(merge({17'b0, irq_enable}, data, strb));
+      REG_DELAY: delay = merge(delay, data, strb);
+      REG_DG_STATUS: dg_status &= ~8'(data & strb_mask(strb));
+      REG_DG_IGNORED: if (strb != 0) dg_ignored = '0;
+      REG_RX_ARM: if (strb != 0) rx_pending = 1'b1;
+      REG_FWD1: if (fwd_built(1)) fwd[1] = merge(fwd[1], data, strb);
+      REG_FWD2: if (fwd_built(2)) fwd[2] = merge(fwd[2], data, strb);
+      REG_FWD3: if (fwd_built(3)) fwd[3] = merge(fwd[3], data, strb);
+      REG_SYNC0_CYCLE: sync0_cycle = merge(sync0_cycle, data, strb);
+      REG_SYNC0_WIDTH: sync0_width = 18'(merge({14'b0, sync0_width}, data, strb));
+      REG_SYNC1_SHIFT: if (sync1_en) sync1_shift = merge(sync1_shift, data, strb);
+      REG_SYNC1_DIV: if (sync1_en) sync1_div = 16'(merge({16'b0, sync1_div}, data, strb));
+      default: ;
+    endcase
+  endfunction
+
+endclass

@@ -1,0 +1,7 @@
+-f rtl/odc.f
++incdir+dv/model
++incdir+dv/tb
+dv/model/odc_model_pkg.sv
+dv/tb/odc_tb_if.sv
+dv/tb/odc_tb_pkg.sv
+dv/tb/tb_top.sv
