@@ -57,7 +57,7 @@ clock edges in fine steps of 117.1875 ps (1.875 ns / 16, exactly 30 units of
 occurred at the converter between c and c + 1 fine steps before the edge that
 follows its fixed latency. The block takes the middle of that interval:
 
-.. code-block:: none
+.. code::
 
    ts = {time(E).ns, time(E).frac[31:24]} - (LATENCY * 480 + 30 * c + 15)
 

@@ -25,7 +25,7 @@ way.
 The compensated time of a frame is ``JOB_FRAME`` result ``sel1``, computed when
 the frame opens (section `Port receive latches`_):
 
-.. code-block:: none
+.. code::
 
    comp = t0 - DELAY                                            (mod 2^72)
 
@@ -77,7 +77,7 @@ For a difference the engine requests ``JOB_TDIFF`` with ``a = comp`` and
 4-byte write). The half nanosecond takes the written value as the middle of its
 nanosecond, because the node that inserted it truncated. The result is
 
-.. code-block:: none
+.. code::
 
    8-byte: diff = comp - {W, 0x80}                    (signed, 72 bits)
    4-byte: diff = (comp - {W, 0x80}) mod 2^40, sign-extended from bit 39

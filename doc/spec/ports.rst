@@ -16,7 +16,7 @@ A port-0 start of frame sampled at edge E captures the raw time
 requests ``JOB_FRAME`` with the delay and offset in force. Its results are kept
 for the frame:
 
-.. code-block:: none
+.. code::
 
    t0     = raw0 - (1440 + 30 * c0 + 15)                      (mod 2^72)
    local0 = t0 - OFFSET_IN_FORCE * 256                          (mod 2^72)
@@ -24,13 +24,13 @@ for the frame:
 The offset in force is the offset that the datagram engine applies (section
 `Time-datagram engine`_). If it changes while the frame is converted, a step
 lands inside the frame and any measurement of it is flagged invalid (see
-`Steps`_).
+`Steps during a measurement`_).
 
 After every accepted port-0 start of frame, each built port k of 1 to 3 captures
 the first start of frame that arrives on it, sampled at edge E, into its own
 holding slot:
 
-.. code-block:: none
+.. code::
 
    rawk = {time(E).ns[31:0], time(E).frac[31:24]}               (40 bits)
    tk   = rawk - (1440 + 30 * ck + 15)                          (mod 2^40)
@@ -106,8 +106,8 @@ stays clear with its registers unchanged. At completion, ARMED falls, DONE is
 set and ``o_irq_rx_done`` is high for one clock. The pulse comes at most two
 clocks after the last register write or the closing port-0 start of frame.
 
-Steps
-~~~~~
+Steps during a measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A step of system time that lands inside a measurement makes its values
 inconsistent. The measurement is flagged with INVALID at completion if the step

@@ -10,7 +10,7 @@ The servo steers the trim from each applied time difference e (section
 `Time-datagram engine`_), in units of 2^-8 ns, where a positive e means that
 this node is ahead of the reference. It runs once per applied difference:
 
-.. code-block:: none
+.. code::
 
    P      = shift(e, p)
    I'     = I + shift(e, i)       (kept within the clamp)

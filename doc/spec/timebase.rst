@@ -19,7 +19,7 @@ Increment and trim
 
 In every clock without a landing request the time advances by the increment:
 
-.. code-block:: none
+.. code::
 
    T(k+1) = T(k) + 1 ns + (0xE000_0000 + trim(k-1)) * 2^-32 ns
 

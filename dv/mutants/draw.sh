@@ -36,13 +36,13 @@ for file in "$@"; do
     stop { next }
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*(logic|input|output|parameter|localparam|typedef|module|import|function|endfunction|return)/ { next }
-    /^[[:space:]]*(`|end|begin|default:|always|assign [a-z_]+ = [a-z_0-9]+;$)/ { next }
+    /^[[:space:]]*(`|end|begin|default:|always|for |assign [a-z_]+ = [a-z_0-9]+;$)/ { next }
     { print file "\t" NR "\t" $0 }
   ' "$file"
 done > "$candidates"
 
 classify() {
-  if [[ $1 =~ (if\ \(|==|!=|\&\&|\|\||\?|state|_valid|_req|_gnt|_en|_busy|_pending|1\'b) ]]; then
+  if [[ $1 =~ (if\ \(|==|!=|\&\&|\|\||\?|case|state|valid|_req|_gnt|_busy|_pending|(^|[^0-9])1\'b) ]]; then
     echo control
   else
     echo data
