@@ -1,0 +1,373 @@
+SYNC generator
+--------------
+
+The SYNC generator drives ``o_sync0`` and ``o_sync1`` from the system time.
+You write a start time, a cycle time and a pulse width into shadow registers
+and activate the output. The generator then computes each target time with the
+sequencer (``JOB_SYNC0`` and ``JOB_SYNC1``), arms a 32-bit compare when the
+target is close, and places the output edge on the fine grid of the delay cell.
+SYNC1 follows SYNC0: it fires after every Nth SYNC0 target, shifted by a fixed
+time. With ``SYNC1_EN`` = 0 the SYNC1 output is tied low and its registers read
+as zero.
+
+All times are whole nanoseconds of system time. A target T is written as a
+timestamp with an 8-bit fraction of zero.
+
+Registers
+~~~~~~~~~
+
+Datagram writes to these registers are ignored. The configuration registers
+are shadows: activation and the update command copy them, and you can rewrite
+them at any time without disturbing a running output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 12 8 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``SYNC_CTRL``
+     - RW
+     - 0
+     - [0] ACT0, [1] ACT1, [3:2] MODE (0 cyclic, 1 single-shot,
+       2 acknowledged, 3 reserved). ACT0 and ACT1 read back whether SYNC0 and
+       SYNC1 run, MODE reads back the value written.
+   * - 0x204
+     - ``SYNC_CMD``
+     - WO
+     - 0
+     - [0] UPDATE, [1] ACK0, [2] ACK1. Write one to act. Reads as zero.
+   * - 0x208
+     - ``SYNC_STATUS``
+     - RO, W1C
+     - 0
+     - [0] SYNC0 runs, [1] SYNC1 runs, [2] update pending, [8] START_LATE,
+       [9] CFG_ERR, [10] LATE0, [11] LATE1, [12] OVERRUN0, [13] OVERRUN1.
+       Bits 8 to 13 are sticky and cleared by writing one.
+   * - 0x210, 0x214
+     - ``SYNC0_START_LO``, ``_HI``
+     - RW, 64-bit
+     - 0
+     - Start time of SYNC0, ns
+   * - 0x218
+     - ``SYNC0_CYCLE``
+     - RW
+     - 0
+     - [31:0] cycle time, ns
+   * - 0x21C
+     - ``SYNC0_WIDTH``
+     - RW
+     - 0
+     - [17:0] pulse width, ns (at most 262,143)
+   * - 0x220
+     - ``SYNC1_SHIFT``
+     - RW
+     - 0
+     - [31:0] shift of SYNC1 after its SYNC0 target, ns
+   * - 0x224
+     - ``SYNC1_DIV``
+     - RW
+     - 1
+     - [15:0] divider N, at least 1
+   * - 0x228, 0x22C
+     - ``SYNC0_NEXT_LO``, ``_HI``
+     - RO, 64-bit
+     - 0
+     - SYNC0 target most recently loaded or computed, ns
+   * - 0x230, 0x234
+     - ``SYNC1_NEXT_LO``, ``_HI``
+     - RO, 64-bit
+     - 0
+     - SYNC1 target most recently loaded or computed, ns
+
+Offset 0x20C is not mapped. The SYNC1 registers and ACT1 read as zero when
+``SYNC1_EN`` = 0, and ACK1 is then ignored.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Event
+   * - ``IRQ_SYNC0``, ``IRQ_SYNC1``
+     - One clock at each rising edge of the output, in the clock after the edge
+   * - ``IRQ_SYNC_ERR``
+     - One clock after any of START_LATE, CFG_ERR, LATE0 or LATE1 is set
+   * - ``IRQ_SYNC_OVERRUN``
+     - One clock after OVERRUN0 or OVERRUN1 is set
+
+Activation
+~~~~~~~~~~
+
+You activate SYNC0 by writing ``SYNC_CTRL`` with ACT0 set while SYNC0 is not
+running. In that clock the generator checks the shadow configuration with the
+MODE of the write (see `Refused configurations`_). If the check passes, it
+copies start, cycle, width, shift and divider into the active set at once and
+loads the start time as the first target. If it fails, it sets CFG_ERR and
+SYNC0 stays off. Set ACT1 in the same write to run SYNC1 as well. Later writes
+to ``SYNC0_START`` affect only the next activation.
+
+SYNC1 starts only together with SYNC0. A write with ACT0 set while SYNC0 runs
+changes nothing but the stored MODE, which takes effect at the next
+activation, and its ACT1 is ignored unless it is clear. A write with ACT0 clear
+deactivates both outputs, and a write with ACT1 clear deactivates SYNC1. A
+deactivated output is low from the next clock.
+
+The first targets are checked like every other (see `Targets and the window`_).
+If the start, or with SYNC1 the start plus the shift, is late, the activation
+is refused: START_LATE is set and both outputs stop.
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Behaviour
+   * - Cyclic
+     - A pulse of the active width at every target. The next target is the
+       previous one plus the active cycle time.
+   * - Single-shot
+     - One pulse at the start time. SYNC0 stops when its falling edge is
+       scheduled, and the cycle time is not used.
+   * - Acknowledged
+     - Each pulse rises at its target and stays high until you write ACK0
+       (ACK1 for SYNC1). A target that is reached while the output is still
+       high is an overrun. It makes no edge, sets OVERRUN0 (OVERRUN1), and the
+       next target is computed as usual.
+
+An acknowledge drops the output at the next clock with fine code 0. An
+acknowledge while the output is low is ignored. An acknowledge that arrives in
+the compare clock of a target (see `Edge timing`_) or later is too late for
+that target.
+
+Update
+~~~~~~
+
+Writing UPDATE while SYNC0 runs marks an update pending. At the next SYNC0
+target (a rising edge, or an overrun in acknowledged mode) the generator checks
+the shadow cycle, width, shift and divider with the active mode. If the check
+passes they become active, and the next target is computed with the new cycle,
+so a period only changes at a cycle boundary. The pulse that starts at that
+target keeps the old width. If the check fails, CFG_ERR is set and the old
+settings stay. Either way the pending flag clears. An UPDATE written in the
+clock of a SYNC0 target applies at the following target.
+
+SYNC1
+~~~~~
+
+SYNC0 targets are numbered from 0 at activation. After an applied update the
+numbering starts again at 0 with the first target computed with the new
+settings. A SYNC0 target whose number is a multiple of N is the base of a SYNC1
+target
+
+.. code::
+
+   T1 = base + SYNC1_SHIFT
+   E1 = T1 + SYNC0_WIDTH
+
+so N = 1 gives the shift mode and a shift of 0 the multiple mode. SYNC1 uses
+the active mode and width, and it is acknowledged with ACK1. Its first target
+is the start plus the shift, requested together with the first SYNC0 check.
+Later bases are taken when their SYNC0 target has passed its check, and SYNC1
+takes a new base only after its previous target has fired. A base that is still
+waiting when the next one arrives is replaced by it. In single-shot mode
+SYNC1 makes one pulse at the start time plus the shift, and it stops after that
+pulse even when SYNC0 has already stopped.
+
+Targets and the window
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every target is computed and checked by the sequencer. A request carries
+a = the base target, b = the increment, c = the width, and d = the system time
+{ns, frac[31:24]} taken when the request is raised. The results are T (rising
+edge), E = T + width (falling edge) and R = T - d.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - a
+     - b
+     - mode[0]
+   * - SYNC0 activation, or a check of an existing target
+     - target
+     - (unused)
+     - 1
+   * - Next SYNC0 target, raised in the clock after the compare hit of a rise
+     - previous target
+     - active cycle
+     - 0
+   * - New SYNC1 target
+     - SYNC0 base (the start at activation)
+     - active shift
+     - 0
+
+At activation both outputs raise their first request in the same clock when
+neither has an earlier job in flight, so they take the same d and SYNC1 is late
+only when SYNC0 is. A later SYNC1 request can follow its SYNC0 target by up to
+one sequencer budget, and the SYNC1 refusal rule below leaves room for that.
+
+The check has three outcomes:
+
+* Late, R < ``SYNC_GUARD_NS`` (256 ns): the output stops. For the first target
+  after activation this sets START_LATE, otherwise LATE0 (LATE1). A late SYNC0
+  target stops SYNC1 too.
+* In the window, not late and R < 2^19 ns: the compare is armed.
+* Beyond the window: the target is checked again (mode[0] = 1, d = the new
+  time) after each change of system-time bit ns[18], every 262,144 ns. Because
+  R falls by about that much between checks, the target is armed at least
+  262 us ahead.
+
+Each output has one compare. It compares the window {ns[19:0], frac[31:20]}
+of the time with the armed target as a signed 32-bit difference, which is
+meaningful within ±524 us. The falling edge is armed in the clock after the
+rising hit and the next rising edge after the falling hit, so only one compare
+runs per output.
+
+Edge timing
+~~~~~~~~~~~
+
+Time is counted here in units of 2^-8 ns, one fine step is 30 units and one
+nominal tick is 480. t(k) is the system time in clock k (the clock that ends
+at edge E(k)), and X is the armed target (T or E).
+
+With ``FINE_EN`` = 0 the compare hits in the first clock k with
+t(k) >= X, and the output changes at E(k) with code 0.
+
+With ``FINE_EN`` = 1 the compare hits one tick early, in the first clock k with
+t(k) > X - 960 units (3.75 ns). The edge is placed from that clock:
+
+.. code::
+
+   P   = floor((X - t(k)) * 256) - 450        always in 29 .. 509
+   g   = floor(P / 30)
+   q   = P - 30 * g                           0 .. 29
+   up  = (g == 0) or (e + q > 15)
+   i   = g - 1 + up                           0 .. 16
+   e  <= up ? 30 - q : -q
+
+If i < 16, the output changes at E(k+1) with code i. If i = 16, it changes at
+E(k+2) with code 0. e is the placement error of the previous edge of the same
+kind (rising or falling) of the same output, in units of 2^-8 ns. It is
+cleared to 0 when the output is activated and updated only by edges that are
+driven.
+
+The rule predicts the edge at t(k) + 480 units and places the output on the
+grid point below the target (floor) or the one above it (floor + 1). It takes
+the one whose error is closer to the error of the previous edge, with a tie
+going to the floor. An edge therefore lies within one fine step of its target,
+and the period from edge to edge follows the ideal period instead of jumping
+between two roundings. The prediction ignores the trim for one tick, which
+moves the grid by at most 0.94 ps at the ±500 ppm clamp. The falling edge at
+E = T + width uses the same rule with its own error e.
+
+Jitter
+~~~~~~
+
+Let s be the slew term, the largest change of the ideal SYNC0 period from one
+period to the next, measured on the fine grid. With the slew limit L (trim
+units) and one servo update per cycle of C ns,
+s = L * 2^-32 * (C / 1.875) ns. With k updates per period the term is k * s.
+
+Consecutive SYNC0 periods differ by a whole number of fine steps, at most
+
+.. code::
+
+   1 step                     if s <= 14 units (54.7 ps)
+   1 + ceil((s - 14) / 30)    steps otherwise
+
+This meets "slew term plus one fine step" whenever s mod 30 units is at most 14
+units. The track slew of 2,000 at a 125 us cycle gives s = 7.95 units, so the
+period difference is at most one step. With four updates per period
+(s = 31.8 units) it is two steps. The acquire slew of 161,000 at 125 us gives
+s = 640 units and 22 steps. For a slew term just below a whole step (15 to 29
+units) the bound is one step more than the slew term plus one step.
+
+The script ``dv/sync_place_check.py`` checks this rule exhaustively. It tracks
+the phase of the ideal edge within the fine step on a lattice of 1/8 of
+2^-8 ns, the period modulo one step and the two previous choices, visits every
+state reachable from activation under every period change within the slew
+term, and checks the error bound, the period bound above and the slew term
+plus one step. It models the grid as uniform, so the prediction error above is
+not in it.
+
+Steps
+~~~~~
+
+A step of the system time (a host load, a host step or an offset step)
+arrives as a one-clock strobe in the clock in which the time first shows the
+new value. In that clock both compares are disarmed, an edge waiting in the
+placement stage is dropped, and an output that is high falls at the end of
+that clock with code 0. No rising edge happens in that clock. A pulse that a
+step cut short is not resumed, and in single-shot mode the output stops.
+
+Each output then checks its pending target again from the new time: the target
+that was armed or waiting, or, after a rising edge, the next target (computed
+first if its request had not finished). Only that check can arm the compare
+again or declare the target late. A backward step therefore delays the edges
+to the same system-time targets, and a forward step past a target stops the
+output with LATE0 (LATE1).
+
+Refused configurations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A configuration is refused, with CFG_ERR, when any of the following holds.
+Let w be the width, or 8 ns in acknowledged mode.
+
+* MODE is 3.
+* The width is below 8 ns in cyclic or single-shot mode.
+* The cycle is below w + 256 ns in cyclic or acknowledged mode.
+* With SYNC1 on: N is 0, or, in cyclic or acknowledged mode, the cycle is
+  below w + shift + 352 ns. The SYNC1 pulse then ends a guard interval before
+  the next SYNC0 target, and 96 ns more cover the sequencer budget between a
+  SYNC0 target and the SYNC1 request that follows it.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - ``SYNC0_START`` written in any clock after the activating write
+     - The running output keeps the start it copied. The new value is used at
+       the next activation.
+   * - UPDATE and ACK0 in one write
+     - Both act. The output drops at the next clock, and the update waits for
+       the next SYNC0 target.
+   * - UPDATE in the clock of a SYNC0 target
+     - The update applies at the following target.
+   * - ACK0 in the compare clock of a target in acknowledged mode
+     - The output drops, and the target counts as an overrun.
+   * - Step while the activation check is in flight
+     - The check is repeated from the new time. A late start then sets
+       START_LATE.
+   * - Step in the clock of a check result
+     - The result is stale and the check is repeated.
+   * - Step in the clock of a deactivation
+     - The output stops.
+   * - Activation while a job of the previous activation is in flight
+     - The configuration is copied at once. The first check is requested when
+       the earlier job has finished, within 42 clocks, and the earlier
+       result is ignored.
+   * - Deactivation in the clock in which a check would be requested
+     - No request is raised. A request that is already raised is granted and
+       its result ignored.
+   * - ACT1 set while SYNC0 runs
+     - Ignored. SYNC1 starts only with an activation of SYNC0.
+
+Reset
+~~~~~
+
+While ``i_rst_n`` is low, both outputs and their codes are low, the shadow
+registers return to their reset values and no output runs. Nothing is armed
+after reset until you activate an output.

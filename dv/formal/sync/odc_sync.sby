@@ -1,0 +1,37 @@
+[tasks]
+coarse
+fine
+reach
+place
+
+[options]
+coarse: mode bmc
+coarse: depth 20
+fine: mode bmc
+fine: depth 20
+reach: mode cover
+reach: depth 20
+place: mode prove
+
+[engines]
+coarse: smtbmc bitwuzla
+fine: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+place: abc pdr
+
+[script]
+coarse: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+fine: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+coarse: prep -top fv_sync_chan
+fine: prep -top fv_sync_chan
+reach: prep -top fv_sync_chan
+place: read_slang -DSYNTHESIS odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
+place: prep -top fv_sync_place
+
+[files]
+../../../rtl/odc_pkg.sv
+../../../rtl/odc_sync_place.sv
+../../../rtl/odc_sync_chan.sv
+fv_sync_chan.sv
+fv_sync_place.sv

@@ -1,0 +1,1131 @@
+// SYNC generator unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_sync;
+  import odc_pkg::*;
+
+  // Build parameters, the same names as the top level
+  parameter int NUM_PORTS = 4;
+  parameter bit SYNC1_EN = 1'b1;
+  parameter int NUM_LATCH = 2;
+  parameter bit FINE_EN = 1'b1;
+  parameter bit HOLDOVER_EN = 1'b1;
+  parameter bit LOOP_DIFF_EN = 1'b1;
+
+  localparam int MAX_CYCLES = 6_000_000;
+  localparam longint UNIT = 64'h100_0000;  // 2^-8 ns in 2^-32 ns
+  localparam int STEP = 30;
+  localparam int GUARD_NS = SYNC_GUARD_NS;
+  localparam int MODE_CYCLIC = 0;
+  localparam int MODE_SINGLE = 1;
+  localparam int MODE_ACK = 2;
+
+  typedef logic [95:0] t96_t;
+
+  logic               clk = 1'b0;
+  logic               rst_n = 1'b0;
+  systime_t           sys_time;
+  logic               time_step = 1'b0;
+  logic signed [31:0] trim = '0;
+  reg_req_t           reg_req;
+  reg_rsp_t           reg_rsp;
+  logic        [ 1:0] seq_req;
+  logic        [ 1:0] seq_gnt = '0;
+  seq_opnd_t   [ 1:0] seq_opnd;
+  seq_res_t           seq_res;
+  logic               sync0;
+  logic        [ 3:0] sync0_fine;
+  logic               sync1;
+  logic        [ 3:0] sync1_fine;
+  logic               irq_sync0;
+  logic               irq_sync1;
+  logic               irq_err;
+  logic               irq_overrun;
+
+  longint             cycle = 0;
+  int                 errors = 0;
+  int                 checks = 0;
+  int                 passed = 0;
+  int                 failed = 0;
+  int                 irq_sync0_count = 0;
+  int                 irq_err_count = 0;
+  int                 irq_overrun_count = 0;
+
+  // Pending step for the time model
+  bit                 step_pending = 1'b0;
+  longint             step_delta_ns = 0;
+
+  // Events of this cycle for the reference
+  bit                 ev_ack0 = 1'b0;
+  bit                 ev_ack1 = 1'b0;
+  bit                 ev_stop = 1'b0;
+  bit                 ev_stop1 = 1'b0;
+  bit                 ev_update = 1'b0;
+
+  odc_sync #(
+      .SYNC1_EN(SYNC1_EN),
+      .FINE_EN (FINE_EN)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_time       (sys_time),
+      .i_step       (time_step),
+      .i_reg_req    (reg_req),
+      .o_reg_rsp    (reg_rsp),
+      .o_seq_req    (seq_req),
+      .i_seq_gnt    (seq_gnt),
+      .o_seq_opnd   (seq_opnd),
+      .i_seq_res    (seq_res),
+      .o_sync0      (sync0),
+      .o_sync0_fine (sync0_fine),
+      .o_sync1      (sync1),
+      .o_sync1_fine (sync1_fine),
+      .o_irq_sync0  (irq_sync0),
+      .o_irq_sync1  (irq_sync1),
+      .o_irq_err    (irq_err),
+      .o_irq_overrun(irq_overrun)
+  );
+
+  always #1 clk = ~clk;
+
+  // Fail with a message
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit cond, string msg);
+    checks++;
+    if (!cond) fail(msg);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Reference of one output, from the edge rules of the specification
+  //--------------------------------------------------------------------------
+  class sync_ref;
+    string   name;
+    bit      fine;
+    bit      active;
+    int      mode;
+    longint  cycle_ns;
+    longint  width_ns;
+    longint  next_cycle_ns;
+    bit      update_pending;
+    longint  rise_q         [$];
+    bit      fall_armed;
+    longint  fall_ns;
+    bit      high;
+    int      err_rise;
+    int      err_fall;
+    bit      level;
+    longint  exp_edge       [$];
+    bit      exp_level      [$];
+    int      exp_code       [$];
+    longint  exp_stage      [$];
+    int      exp_err        [$];
+    bit      exp_fall       [$];
+    int      rises;
+    int      falls;
+    int      overruns;
+    int      lates;
+    longint  rise_real      [$];
+    // Divider for a follower
+    sync_ref follower;
+    longint  shift_ns;
+    int      div;
+    int      index;
+    bit      restart;
+
+    function new(string name, bit fine);
+      this.name = name;
+      this.fine = fine;
+      clear();
+    endfunction
+
+    function void clear();
+      active = 0;
+      rise_q.delete();
+      fall_armed = 0;
+      high = 0;
+      level = 0;
+      exp_edge.delete();
+      exp_level.delete();
+      exp_code.delete();
+      exp_stage.delete();
+      exp_err.delete();
+      exp_fall.delete();
+      update_pending = 0;
+      err_rise = 0;
+      err_fall = 0;
+      rises = 0;
+      falls = 0;
+      overruns = 0;
+      lates = 0;
+      rise_real.delete();
+    endfunction
+
+    function void start(longint start_ns, int mode, longint cycle_ns, longint width_ns);
+      this.active = 1;
+      this.mode = mode;
+      this.cycle_ns = cycle_ns;
+      this.width_ns = width_ns;
+      this.err_rise = 0;
+      this.err_fall = 0;
+      this.index = 0;
+      this.restart = 0;
+      this.rise_q.push_back(start_ns);
+      feed(start_ns);
+    endfunction
+
+    // Hand a new SYNC0 target to the follower
+    function void feed(longint target_ns);
+      int this_index;
+      if (follower == null) return;
+      this_index = restart ? 0 : index;
+      restart = 0;
+      index = (this_index + 1 >= div) ? 0 : this_index + 1;
+      if (this_index == 0 && follower.active) follower.rise_q.push_back(target_ns + shift_ns);
+    endfunction
+
+    // Check the output that changed at the edge ending the previous cycle
+    function void observe(longint k, bit out, logic [3:0] code);
+      if (exp_edge.size() > 0 && exp_edge[0] == k - 1) begin
+        checks++;
+        if (out !== exp_level[0] || code !== 4'(exp_code[0]))
+          fail($sformatf(
+               "%s: edge %0d expected level %0d code %0d, got %0d code %0d",
+               name,
+               k - 1,
+               exp_level[0],
+               exp_code[0],
+               out,
+               code
+               ));
+        level = exp_level[0];
+        if (exp_level[0]) begin
+          rises++;
+          rise_real.push_back((k - 1) * 480 + STEP * exp_code[0]);
+        end else begin
+          falls++;
+        end
+        void'(exp_edge.pop_front());
+        void'(exp_level.pop_front());
+        void'(exp_code.pop_front());
+        void'(exp_stage.pop_front());
+        void'(exp_err.pop_front());
+        void'(exp_fall.pop_front());
+      end else begin
+        if (out !== level || code !== 4'h0)
+          fail($sformatf(
+               "%s: unexpected change at edge %0d to %0d code %0d (level %0d)",
+               name,
+               k - 1,
+               out,
+               code,
+               level
+               ));
+      end
+    endfunction
+
+    // Commit the placement error in the placement clock
+    function void commit_errors(longint k);
+      for (int i = 0; i < exp_stage.size(); i++) begin
+        if (exp_stage[i] == k && exp_err[i] != 999) begin
+          if (exp_fall[i]) err_fall = exp_err[i];
+          else err_rise = exp_err[i];
+          exp_err[i] = 999;
+        end
+      end
+    endfunction
+
+    function void schedule(longint edge_k, bit lvl, int code, longint stage_k, int err,
+                           bit is_fall);
+      exp_edge.push_back(edge_k);
+      exp_level.push_back(lvl);
+      exp_code.push_back(code);
+      exp_stage.push_back(stage_k);
+      exp_err.push_back(err);
+      exp_fall.push_back(is_fall);
+    endfunction
+
+    // Drop everything that has not reached the output, low at this edge
+    function void kill(longint k);
+      bit scheduled_high;
+      scheduled_high = level;
+      while (exp_edge.size() > 0 && exp_edge[exp_edge.size()-1] >= k) begin
+        if (exp_stage[exp_edge.size()-1] < k && exp_err[exp_edge.size()-1] != 999) begin
+          if (exp_fall[exp_edge.size()-1]) err_fall = exp_err[exp_edge.size()-1];
+          else err_rise = exp_err[exp_edge.size()-1];
+        end
+        void'(exp_edge.pop_back());
+        void'(exp_level.pop_back());
+        void'(exp_code.pop_back());
+        void'(exp_stage.pop_back());
+        void'(exp_err.pop_back());
+        void'(exp_fall.pop_back());
+      end
+      if (scheduled_high) schedule(k, 0, 0, k, 999, 1);
+      fall_armed = 0;
+      high = 0;
+    endfunction
+
+    function void stop(longint k);
+      kill(k);
+      active = 0;
+      rise_q.delete();
+    endfunction
+
+    function void ack(longint k);
+      if (mode == MODE_ACK && level && exp_edge.size() == 0) begin
+        schedule(k, 0, 0, k, 999, 1);
+        high = 0;
+      end
+    endfunction
+
+    // A step: kill, then check the pending target from the new time
+    function void step(longint k, t96_t now);
+      kill(k);
+      if (!active) return;
+      if (rise_q.size() == 0) begin
+        if (mode == MODE_SINGLE || follower == null && name != "SYNC0") begin
+          if (mode == MODE_SINGLE) active = 0;
+        end
+        return;
+      end
+      if ((t96_t'(rise_q[0]) << 32) < now + (t96_t'(GUARD_NS + 40) << 32)) begin
+        lates++;
+        active = 0;
+        rise_q.delete();
+      end
+    endfunction
+
+    // Compare in cycle k with the time of that cycle
+    function void evaluate(longint k, t96_t now);
+      t96_t   target;
+      bit     is_fall;
+      bit     hit;
+      longint pos;
+      int     g;
+      int     q;
+      int     e;
+      bit     up;
+      int     idx;
+      int     err_new;
+      longint edge_k;
+      int     code;
+
+      commit_errors(k);
+      if (!active && !fall_armed) return;
+      if (fall_armed) begin
+        target  = t96_t'(fall_ns) << 32;
+        is_fall = 1;
+      end else if (rise_q.size() > 0) begin
+        target  = t96_t'(rise_q[0]) << 32;
+        is_fall = 0;
+      end else begin
+        return;
+      end
+
+      if (fine) hit = now > target - t96_t'(960) * UNIT;
+      else hit = now >= target;
+      if (!hit) return;
+
+      // Place the edge
+      if (fine) begin
+        pos = longint'((target - now) >> 24) - 450;
+        if (pos < 29 || pos > 509) fail($sformatf("%s: position %0d out of range", name, pos));
+        g = int'(pos / 30);
+        q = int'(pos - 30 * g);
+        e = is_fall ? err_fall : err_rise;
+        up = (g == 0) || (e + q > 15);
+        idx = g - 1 + int'(up);
+        err_new = up ? 30 - q : -q;
+        edge_k = (idx == 16) ? k + 2 : k + 1;
+        code = (idx == 16) ? 0 : idx;
+      end else begin
+        err_new = 999;
+        edge_k = k;
+        code = 0;
+      end
+
+      if (is_fall) begin
+        fall_armed = 0;
+        high = 0;
+        schedule(edge_k, 0, code, k + 1, err_new, 1);
+        if (mode == MODE_SINGLE) active = 0;
+      end else begin
+        longint fired;
+        fired = rise_q.pop_front();
+        if (high) begin
+          overruns++;
+        end else begin
+          high = 1;
+          schedule(edge_k, 1, code, k + 1, err_new, 0);
+          if (mode != MODE_ACK) begin
+            fall_armed = 1;
+            fall_ns = fired + width_ns;
+          end
+        end
+        if (mode != MODE_SINGLE && name == "SYNC0") begin
+          if (update_pending) begin
+            cycle_ns = next_cycle_ns;
+            update_pending = 0;
+            restart = 1;
+          end
+          rise_q.push_back(fired + cycle_ns);
+          feed(fired + cycle_ns);
+        end
+      end
+    endfunction
+  endclass
+
+  sync_ref ref0;
+  sync_ref ref1;
+
+  //--------------------------------------------------------------------------
+  // Time base model
+  //--------------------------------------------------------------------------
+  t96_t time_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_now  <= t96_t'(64'd1000) << 32;
+      time_step <= 1'b0;
+    end else begin
+      time_now  <= time_now + t96_t'({1'b1, 32'hE000_0000 + trim})
+                 + (step_pending ? (t96_t'(step_delta_ns) << 32) : '0);
+      time_step <= step_pending;
+    end
+  end
+
+  always @(posedge clk) begin
+    step_pending <= 1'b0;
+  end
+
+  assign sys_time.ns   = time_now[95:32];
+  assign sys_time.frac = time_now[31:0];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  //--------------------------------------------------------------------------
+  // Sequencer stand-in, following the job table
+  //--------------------------------------------------------------------------
+  typedef struct {
+    longint   at;
+    int       job;
+    int       sel;
+    ts_t      value;
+    bit [1:0] flag;
+  } result_t;
+
+  result_t res_q    [$];
+  bit      job_busy [2] = '{0, 0};
+  int      gnt_wait [2] = '{0, 0};
+  int      job_count[2] = '{0, 0};
+
+  function automatic void run_job(int j, seq_opnd_t op);
+    ts_t T;
+    ts_t E;
+    ts_t R;
+    bit  late;
+    bit  win;
+    int  l0;
+    int  l1;
+    int  l2;
+    T    = op.mode[0] ? op.a : op.a + op.b;
+    E    = T + op.c;
+    R    = T - op.d;
+    late = $signed(R) < $signed(ts_t'(GUARD_NS) << 8);
+    win  = !late && ($signed(R) < $signed(ts_t'(1) << (SYNC_WINDOW_NS_W - 1 + 8)));
+    l0   = $urandom_range(1, 12);
+    l1   = l0 + $urandom_range(1, 10);
+    l2   = l1 + $urandom_range(1, 10);
+    res_q.push_back('{cycle + l0, j, 0, T, 2'b00});
+    res_q.push_back('{cycle + l1, j, 1, E, 2'b00});
+    res_q.push_back('{cycle + l2, j, 2, R, {win, late}});
+    job_count[j]++;
+  endfunction
+
+  always @(posedge clk) begin
+    seq_gnt <= '0;
+    seq_res <= '0;
+    if (rst_n) begin
+      for (int j = 0; j < 2; j++) begin
+        if (seq_gnt[j]) begin
+          run_job(j, seq_opnd[j]);
+        end else if (seq_req[j] && !job_busy[j]) begin
+          if (gnt_wait[j] == 0) begin
+            seq_gnt[j]  <= 1'b1;
+            job_busy[j] <= 1'b1;
+            gnt_wait[j] <= $urandom_range(0, 6);
+          end else begin
+            gnt_wait[j] <= gnt_wait[j] - 1;
+          end
+        end
+      end
+      // Issue one result per clock, oldest first
+      for (int i = 0; i < res_q.size(); i++) begin
+        if (res_q[i].at <= cycle) begin
+          seq_res.valid <= 1'b1;
+          seq_res.job   <= (res_q[i].job == 0) ? JOB_SYNC0 : JOB_SYNC1;
+          seq_res.sel   <= 2'(res_q[i].sel);
+          seq_res.last  <= (res_q[i].sel == 2);
+          seq_res.value <= res_q[i].value;
+          seq_res.flag  <= res_q[i].flag;
+          if (res_q[i].sel == 2) job_busy[res_q[i].job] <= 1'b0;
+          res_q.delete(i);
+          break;
+        end
+      end
+    end else begin
+      res_q.delete();
+      job_busy[0] <= 1'b0;
+      job_busy[1] <= 1'b0;
+    end
+  end
+
+  // Check the job budget and the request rules
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (res_q[i]) begin
+        if (cycle > res_q[i].at + 40) fail("sequencer stand-in exceeded its budget");
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Register access
+  //--------------------------------------------------------------------------
+  initial reg_req = '0;
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    @(posedge clk);
+    reg_req       <= '0;
+    reg_req.wr    <= 1'b1;
+    reg_req.addr  <= addr[11:2];
+    reg_req.wdata <= addr[2] ? {data, 32'h0} : {32'h0, data};
+    reg_req.wstrb <= addr[2] ? 8'hF0 : 8'h0F;
+    ev_ack0       <= (addr == REG_SYNC_CMD) && data[1];
+    ev_ack1       <= (addr == REG_SYNC_CMD) && data[2];
+    ev_update     <= (addr == REG_SYNC_CMD) && data[0];
+    ev_stop       <= (addr == REG_SYNC_CTRL) && !data[0];
+    ev_stop1      <= (addr == REG_SYNC_CTRL) && !data[1];
+    @(posedge clk);
+    reg_req   <= '0;
+    ev_ack0   <= 1'b0;
+    ev_ack1   <= 1'b0;
+    ev_update <= 1'b0;
+    ev_stop   <= 1'b0;
+    ev_stop1  <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Two writes in consecutive clocks
+  task automatic reg_write_pair(logic [11:0] addr0, logic [31:0] data0, logic [11:0] addr1,
+                                logic [31:0] data1);
+    @(posedge clk);
+    reg_req       <= '0;
+    reg_req.wr    <= 1'b1;
+    reg_req.addr  <= addr0[11:2];
+    reg_req.wdata <= addr0[2] ? {data0, 32'h0} : {32'h0, data0};
+    reg_req.wstrb <= addr0[2] ? 8'hF0 : 8'h0F;
+    @(posedge clk);
+    reg_req.addr  <= addr1[11:2];
+    reg_req.wdata <= addr1[2] ? {data1, 32'h0} : {32'h0, data1};
+    reg_req.wstrb <= addr1[2] ? 8'hF0 : 8'h0F;
+    ev_stop       <= (addr1 == REG_SYNC_CTRL) && !data1[0];
+    @(posedge clk);
+    reg_req <= '0;
+    ev_stop <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic reg_write64(logic [11:0] addr, logic [63:0] data);
+    @(posedge clk);
+    reg_req       <= '0;
+    reg_req.wr    <= 1'b1;
+    reg_req.addr  <= addr[11:2];
+    reg_req.wdata <= data;
+    reg_req.wstrb <= 8'hFF;
+    @(posedge clk);
+    reg_req <= '0;
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic hit);
+    @(posedge clk);
+    reg_req      <= '0;
+    reg_req.rd   <= 1'b1;
+    reg_req.addr <= addr[11:2];
+    @(negedge clk);
+    hit  = reg_rsp.hit;
+    data = addr[2] ? reg_rsp.rdata[63:32] : reg_rsp.rdata[31:0];
+    @(posedge clk);
+    reg_req <= '0;
+  endtask
+
+  function automatic logic [31:0] status_now();
+    return u_dut.status_rdata;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Reference clocking: observe, apply this cycle's events, then compare
+  //--------------------------------------------------------------------------
+  bit ref_on = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && ref_on) begin
+      ref0.observe(cycle, sync0, sync0_fine);
+      ref1.observe(cycle, sync1, sync1_fine);
+      if (ev_ack0) ref0.ack(cycle);
+      if (ev_ack1) ref1.ack(cycle);
+      if (ev_stop) begin
+        ref0.stop(cycle);
+        ref1.stop(cycle);
+      end else if (ev_stop1) begin
+        ref1.stop(cycle);
+      end
+      if (ev_update && ref0.active) ref0.update_pending = 1;
+      if (time_step) begin
+        ref0.step(cycle, time_now);
+        if (ref1.active) ref1.step(cycle, time_now);
+        if (!ref0.active) ref1.stop(cycle);
+      end else begin
+        ref0.evaluate(cycle, time_now);
+        ref1.evaluate(cycle, time_now);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (irq_sync0) irq_sync0_count++;
+      if (irq_err) irq_err_count++;
+      if (irq_overrun) irq_overrun_count++;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > MAX_CYCLES) begin
+      $display("watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Test helpers
+  //--------------------------------------------------------------------------
+  function automatic longint now_ns();
+    return longint'(time_now[95:32]);
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_ns(longint ns);
+    longint end_ns;
+    end_ns = now_ns() + ns;
+    while (now_ns() < end_ns) @(posedge clk);
+  endtask
+
+  task automatic configure(longint start_ns, longint cycle_ns, longint width_ns, longint shift_ns,
+                           int div);
+    reg_write64(REG_SYNC0_START_LO, 64'(start_ns));
+    reg_write(REG_SYNC0_CYCLE, 32'(cycle_ns));
+    reg_write(REG_SYNC0_WIDTH, 32'(width_ns));
+    reg_write(REG_SYNC1_SHIFT, 32'(shift_ns));
+    reg_write(REG_SYNC1_DIV, 32'(div));
+  endtask
+
+  // Activate and start the reference in the clock of the write
+  task automatic activate(int mode, bit with1, longint start_ns, longint cycle_ns, longint width_ns,
+                          longint shift_ns, int div);
+    ref0.clear();
+    ref1.clear();
+    ref0.follower = ref1;
+    ref0.shift_ns = shift_ns;
+    ref0.div = div;
+    ref1.mode = mode;
+    ref1.width_ns = width_ns;
+    ref1.active = with1 && SYNC1_EN;
+    reg_write(REG_SYNC_CTRL, {28'h0, 2'(mode), with1, 1'b1});
+    ref0.start(start_ns, mode, cycle_ns, width_ns);
+  endtask
+
+  task automatic deactivate();
+    reg_write(REG_SYNC_CTRL, 32'h0);
+    wait_cycles(60);
+  endtask
+
+  task automatic clear_status();
+    reg_write(REG_SYNC_STATUS, 32'h0000_3F00);
+  endtask
+
+  task automatic begin_test(string name, output int errors_at_start);
+    $display("[%0d] test %s", cycle, name);
+    errors_at_start = errors;
+  endtask
+
+  task automatic end_test(string name, int errors_at_start);
+    if (errors == errors_at_start) begin
+      passed++;
+      $display("[%0d] pass %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s (%0d errors)", cycle, name, errors - errors_at_start);
+    end
+  endtask
+
+  task automatic do_reset();
+    ref_on = 1'b0;
+    rst_n  = 1'b0;
+    trim   = '0;
+    wait_cycles(4);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    ref0.clear();
+    ref1.clear();
+    @(negedge clk);
+    ref_on = 1'b1;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+  task automatic t_reset_access();
+    int e;
+    logic [31:0] data;
+    logic hit;
+    begin_test("reset_access", e);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    check(!sync0 && !sync1 && sync0_fine == 0 && sync1_fine == 0, "outputs low in reset");
+    // Write in the first clock after reset
+    @(posedge clk);
+    rst_n         <= 1'b1;
+    reg_req       <= '0;
+    reg_req.wr    <= 1'b1;
+    reg_req.addr  <= REG_SYNC0_CYCLE[11:2];
+    reg_req.wdata <= 64'h0000_1234;
+    reg_req.wstrb <= 8'h0F;
+    @(posedge clk);
+    reg_req <= '0;
+    ref_on = 1'b1;
+    reg_read(REG_SYNC0_CYCLE, data, hit);
+    check(hit && data == 32'h1234, $sformatf("write in first clock after reset, read %h", data));
+    reg_read(REG_SYNC1_DIV, data, hit);
+    check(hit && data == (SYNC1_EN ? 1 : 0), $sformatf("divider reset value %0d", data));
+    reg_read(12'h20C, data, hit);
+    check(!hit, "0x20C is not mapped");
+    reg_read(REG_SYNC1_NEXT_HI, data, hit);
+    check(hit, "SYNC1_NEXT_HI is mapped");
+    end_test("reset_access", e);
+  endtask
+
+  task automatic t_cyclic(string name, int pulses, bit random_trim);
+    int e;
+    longint start;
+    longint cyc;
+    logic [31:0] data;
+    logic hit;
+    int irq_start;
+    begin_test(name, e);
+    irq_start = irq_sync0_count;
+    cyc = 3000 + $urandom_range(0, 997);
+    start = now_ns() + 4000 + $urandom_range(0, 999);
+    configure(start, cyc, 700, 0, 1);
+    activate(MODE_CYCLIC, 0, start, cyc, 700, 0, 1);
+    reg_read(REG_SYNC_CTRL, data, hit);
+    check(data[0] == 1, "SYNC0 runs after activation");
+    for (int n = 0; n < pulses; n++) begin
+      if (random_trim) trim = $signed(32'($urandom_range(0, 8_000_000))) - 32'sd4_000_000;
+      wait_ns(cyc);
+    end
+    check(irq_sync0_count - irq_start == ref0.rises, $sformatf(
+          "%0d interrupts for %0d rising edges", irq_sync0_count - irq_start, ref0.rises));
+    check(ref0.rises >= pulses - 1, $sformatf("%s: %0d rising edges", name, ref0.rises));
+    reg_read(REG_SYNC0_NEXT_LO, data, hit);
+    check(hit && longint'(data) == (ref0.rise_q[0] & 64'hFFFF_FFFF), $sformatf(
+          "SYNC0_NEXT %0d against %0d", data, ref0.rise_q[0]));
+    deactivate();
+    check(!sync0, "output low after deactivation");
+    trim = '0;
+    end_test(name, e);
+  endtask
+
+  // Jitter with the trim walking by at most the slew limit per period
+  task automatic t_jitter();
+    int e;
+    longint start;
+    longint cyc;
+    longint slew;
+    real sigma;
+    int bound;
+    int worst;
+    longint p_prev;
+    begin_test("jitter", e);
+    cyc   = 10_000;
+    slew  = 25_000;
+    sigma = real'(slew) * (2.0 ** -32) * (real'(cyc) / 1.875) * 256.0;
+    bound = (sigma <= 14.0) ? 1 : 1 + int'($ceil((sigma - 14.0) / 30.0));
+    trim  = 32'sd1_000_000;
+    start = now_ns() + 5000;
+    configure(start, cyc, 2000, 0, 1);
+    activate(MODE_CYCLIC, 0, start, cyc, 2000, 0, 1);
+    for (int n = 0; n < 120; n++) begin
+      wait_ns(cyc);
+      trim = trim + $signed(32'($urandom_range(0, 2 * slew))) - 32'(slew);
+    end
+    worst  = 0;
+    p_prev = -1;
+    for (int i = 1; i < ref0.rise_real.size(); i++) begin
+      longint p;
+      p = ref0.rise_real[i] - ref0.rise_real[i-1];
+      if (p_prev >= 0) worst = (p - p_prev > worst) ? int'(p - p_prev) : worst;
+      if (p_prev >= 0) worst = (p_prev - p > worst) ? int'(p_prev - p) : worst;
+      p_prev = p;
+    end
+    $display(
+        "[%0d] jitter: slew term %.2f units, %0d periods, worst difference %0d units, bound %0d",
+        cycle, sigma, ref0.rise_real.size() - 1, worst, bound * STEP);
+    if (FINE_EN) begin
+      check(worst <= bound * STEP, "consecutive periods within the placement bound");
+    end else begin
+      check(worst <= 480 + 8, "consecutive periods within one tick without fine codes");
+    end
+    deactivate();
+    trim = '0;
+    end_test("jitter", e);
+  endtask
+
+  task automatic t_single();
+    int e;
+    longint start;
+    logic [31:0] data;
+    logic hit;
+    begin_test("single_shot", e);
+    start = now_ns() + 3000;
+    configure(start, 0, 900, 0, 1);
+    activate(MODE_SINGLE, 0, start, 0, 900, 0, 1);
+    wait_ns(6000);
+    check(ref0.rises == 1 && ref0.falls == 1, "one pulse in single-shot mode");
+    reg_read(REG_SYNC_CTRL, data, hit);
+    check(data[0] == 0, "SYNC0 stopped after the single shot");
+    end_test("single_shot", e);
+  endtask
+
+  task automatic t_ack();
+    int e;
+    longint start;
+    longint cyc;
+    int ovr_irq;
+    begin_test("acknowledged", e);
+    clear_status();
+    ovr_irq = irq_overrun_count;
+    cyc = 2000;
+    start = now_ns() + 3000;
+    configure(start, cyc, 0, 0, 1);
+    activate(MODE_ACK, 0, start, cyc, 0, 0, 1);
+    wait_ns(start - now_ns() + 500);
+    check(sync0 == 1, "pulse high end_ns acknowledged");
+    reg_write(REG_SYNC_CMD, 32'h2);
+    wait_cycles(2);
+    check(sync0 == 0, "acknowledge drops the output");
+    // Skip the next acknowledge, so the one after is an overrun
+    wait_ns(cyc + 500);
+    check(sync0 == 1, "second pulse high");
+    wait_ns(cyc);
+    check(ref0.overruns == 1, $sformatf("reference saw %0d overruns", ref0.overruns));
+    check(status_now() [12] == 1, "OVERRUN0 set");
+    check(irq_overrun_count == ovr_irq + 1, "overrun interrupt");
+    reg_write(REG_SYNC_CMD, 32'h2);
+    wait_ns(cyc);
+    ref0.next_cycle_ns = cyc;
+    reg_write(REG_SYNC_CMD, 32'h3);  // update and acknowledge in one write
+    wait_ns(cyc / 2);
+    deactivate();
+    clear_status();
+    check(status_now() [13:8] == 0, $sformatf("status cleared by writing ones (%h)", status_now()));
+    end_test("acknowledged", e);
+  endtask
+
+  task automatic t_refusals();
+    int e;
+    int err_irq;
+    longint start;
+    logic [31:0] data;
+    logic hit;
+    begin_test("late_and_refused", e);
+    clear_status();
+    err_irq = irq_err_count;
+    // Late start
+    start   = now_ns() + 120;
+    configure(start, 3000, 500, 0, 1);
+    ref0.clear();
+    reg_write(REG_SYNC_CTRL, 32'h1);
+    wait_cycles(80);
+    check(status_now() [8] == 1, "START_LATE for a start inside the guard");
+    check(status_now() [0] == 0, "late start refused");
+    check(irq_err_count == err_irq + 1, "error interrupt for the late start");
+    // Cycle shorter than width plus guard
+    clear_status();
+    start = now_ns() + 5000;
+    configure(start, 700, 500, 0, 1);
+    reg_write(REG_SYNC_CTRL, 32'h1);
+    wait_cycles(4);
+    check(status_now() [9] == 1 && status_now() [0] == 0, "short cycle refused");
+    // Width below the minimum
+    clear_status();
+    configure(start, 3000, 4, 0, 1);
+    reg_write(REG_SYNC_CTRL, 32'h1);
+    wait_cycles(4);
+    check(status_now() [9] == 1 && status_now() [0] == 0, "narrow pulse refused");
+    // Reserved mode
+    clear_status();
+    configure(start, 3000, 500, 0, 1);
+    reg_write(REG_SYNC_CTRL, 32'hD);
+    wait_cycles(4);
+    check(status_now() [9] == 1 && status_now() [0] == 0, "reserved mode refused");
+    if (SYNC1_EN) begin
+      // Shift that does not fit its period, and a zero divider
+      clear_status();
+      configure(start, 3000, 500, 2300, 1);
+      reg_write(REG_SYNC_CTRL, 32'h3);
+      wait_cycles(4);
+      check(status_now() [9] == 1 && status_now() [0] == 0,
+            "SYNC1 shift that does not fit refused");
+      clear_status();
+      configure(start, 3000, 500, 100, 0);
+      reg_write(REG_SYNC_CTRL, 32'h3);
+      wait_cycles(4);
+      check(status_now() [9] == 1 && status_now() [0] == 0, "SYNC1 divider of zero refused");
+    end
+    reg_read(REG_SYNC_CTRL, data, hit);
+    check(data[1:0] == 0, "nothing runs after refusals");
+    clear_status();
+    end_test("late_and_refused", e);
+  endtask
+
+  task automatic t_start_rewrite();
+    int e;
+    longint start;
+    logic [31:0] data;
+    logic hit;
+    begin_test("start_rewritten", e);
+    start = now_ns() + 3000;
+    configure(start, 2500, 600, 0, 1);
+    activate(MODE_CYCLIC, 0, start, 2500, 600, 0, 1);
+    reg_write64(REG_SYNC0_START_LO, 64'(start + 777));
+    wait_ns(8000);
+    reg_read(REG_SYNC0_START_LO, data, hit);
+    check(data == 32'(start + 777), "shadow start holds the new value");
+    check(ref0.rises >= 3, "pulses at the start copied at activation");
+    deactivate();
+    end_test("start_rewritten", e);
+  endtask
+
+  task automatic t_update();
+    int e;
+    longint start;
+    begin_test("update_at_boundary", e);
+    start = now_ns() + 3000;
+    configure(start, 2500, 600, 0, 1);
+    activate(MODE_CYCLIC, 0, start, 2500, 600, 0, 1);
+    wait_ns(4000);
+    reg_write(REG_SYNC0_CYCLE, 3300);
+    check(status_now() [2] == 0, "no update pending before the command");
+    ref0.next_cycle_ns = 3300;
+    reg_write(REG_SYNC_CMD, 32'h1);
+    check(status_now() [2] == 1, "update pending");
+    wait_ns(12000);
+    check(status_now() [2] == 0, "update applied");
+    check(ref0.cycle_ns == 3300, "reference switched at a SYNC0 target");
+    deactivate();
+    end_test("update_at_boundary", e);
+  endtask
+
+  // Steps inside the window: backward, forward mid-pulse, forward past the target
+  task automatic t_steps_inside();
+    int e;
+    longint start;
+    begin_test("steps_inside_window", e);
+    clear_status();
+    start = now_ns() + 3000;
+    configure(start, 20_000, 3000, 5000, 1);
+    activate(MODE_CYCLIC, 1, start, 20_000, 3000, 5000, 1);
+    wait_ns(start - now_ns() + 1000);
+    check(sync0 == 1, "pulse in progress before the step");
+    // Backward step mid-pulse drops the pulse, the next target stays
+    step_delta_ns = -2000;
+    step_pending  = 1'b1;
+    wait_cycles(2);
+    @(negedge clk);
+    check(sync0 == 0, "step drops the pulse");
+    wait_ns(25_000);
+    check(ref0.rises == 2, $sformatf("edges continue after a backward step (%0d)", ref0.rises));
+    // Forward step past the next target: late, output stops
+    wait_ns(ref0.rise_q[0] - now_ns() - 10_000);
+    step_delta_ns = 20_000;
+    step_pending  = 1'b1;
+    wait_cycles(100);
+    check(status_now() [10] == 1, "LATE0 after a step past the target");
+    check(status_now() [0] == 0, "SYNC0 stopped");
+    check(ref0.lates == 1, "reference saw the late target");
+    clear_status();
+    end_test("steps_inside_window", e);
+  endtask
+
+  // Steps that move the target beyond the window and back
+  task automatic t_steps_beyond();
+    int e;
+    longint start;
+    begin_test("steps_beyond_window", e);
+    clear_status();
+    start = now_ns() + 3000;
+    configure(start, 200_000, 1000, 0, 1);
+    activate(MODE_CYCLIC, 0, start, 200_000, 1000, 0, 1);
+    wait_ns(5000);
+    check(ref0.rises == 1, "first pulse");
+    // Backward by 600 us: the next target is now beyond the window
+    step_delta_ns = -600_000;
+    step_pending  = 1'b1;
+    wait_cycles(2);
+    wait_ns(850_000);
+    check(ref0.rises == 2, $sformatf(
+          "target re-armed after a backward step of 600 us (%0d)", ref0.rises));
+    // Forward by 600 us past the next target
+    step_delta_ns = 600_000;
+    step_pending  = 1'b1;
+    wait_cycles(100);
+    check(status_now() [10] == 1 && status_now() [0] == 0,
+          "forward step beyond the window is late");
+    clear_status();
+    end_test("steps_beyond_window", e);
+  endtask
+
+  // Start far beyond the window: armed by a re-check
+  task automatic t_far_start();
+    int e;
+    longint start;
+    begin_test("far_start", e);
+    start = now_ns() + 900_000;
+    configure(start, 5000, 1000, 0, 1);
+    activate(MODE_CYCLIC, 0, start, 5000, 1000, 0, 1);
+    wait_ns(912_000);
+    check(ref0.rises >= 2, $sformatf("far start fired (%0d)", ref0.rises));
+    deactivate();
+    end_test("far_start", e);
+  endtask
+
+  task automatic t_sync1(string name, longint shift, int div);
+    int e;
+    longint start;
+    logic [31:0] data;
+    logic hit;
+    begin_test(name, e);
+    start = now_ns() + 3000;
+    configure(start, 4000, 800, shift, div);
+    activate(MODE_CYCLIC, 1, start, 4000, 800, shift, div);
+    wait_ns(4000 * 9 + 3000);
+    check(ref1.rises >= 8 / div, $sformatf("%s: %0d SYNC1 pulses", name, ref1.rises));
+    reg_read(REG_SYNC_CTRL, data, hit);
+    check(data[1:0] == 2'b11, "both outputs run");
+    // Switch SYNC1 off alone
+    reg_write(REG_SYNC_CTRL, 32'h1);
+    wait_ns(5000);
+    check(!sync1, "SYNC1 off");
+    deactivate();
+    end_test(name, e);
+  endtask
+
+  task automatic t_reset_mid_pulse();
+    int e;
+    longint start;
+    begin_test("reset_mid_pulse", e);
+    start = now_ns() + 3000;
+    configure(start, 5000, 2000, 1000, 1);
+    activate(MODE_CYCLIC, 1, start, 5000, 2000, 1000, 1);
+    wait_ns(start - now_ns() + 1500);
+    check(sync0 == 1, "pulse in progress");
+    ref_on = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    check(sync0 == 0 && sync1 == 0 && sync0_fine == 0, "reset drops the outputs");
+    check(u_dut.o_seq_req == 0, "no request in reset");
+    wait_cycles(3);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    ref0.clear();
+    ref1.clear();
+    @(negedge clk);
+    ref_on = 1'b1;
+    wait_cycles(50);
+    check(status_now() == 0, "status clear after reset");
+    // The generator works again after reset
+    start = now_ns() + 3000;
+    configure(start, 5000, 2000, 1000, 1);
+    activate(MODE_CYCLIC, 1, start, 5000, 2000, 1000, 1);
+    wait_ns(12_000);
+    check(ref0.rises >= 2, "pulses after reset");
+    deactivate();
+    end_test("reset_mid_pulse", e);
+  endtask
+
+  // Deactivate while the first check is in flight and activate again at once
+  task automatic t_reactivate();
+    int e;
+    longint start;
+    begin_test("reactivate_in_flight", e);
+    clear_status();
+    start = now_ns() + 3000;
+    configure(start, 2500, 600, 0, 1);
+    reg_write_pair(REG_SYNC_CTRL, 32'h1, REG_SYNC_CTRL, 32'h0);
+    start = now_ns() + 2000;
+    configure(start, 2900, 700, 0, 1);
+    activate(MODE_CYCLIC, 0, start, 2900, 700, 0, 1);
+    wait_ns(12_000);
+    check(ref0.rises >= 4, $sformatf("pulses of the second activation (%0d)", ref0.rises));
+    check(status_now() [13:8] == 0, $sformatf("no error after reactivation (%h)", status_now()));
+    deactivate();
+    end_test("reactivate_in_flight", e);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Sequence
+  //--------------------------------------------------------------------------
+  initial begin
+    ref0 = new("SYNC0", FINE_EN);
+    ref1 = new("SYNC1", FINE_EN);
+    $display("tb_sync: SYNC1_EN=%0d FINE_EN=%0d", SYNC1_EN, FINE_EN);
+    wait_cycles(5);
+    t_reset_access();
+    t_cyclic("cyclic", 12, 0);
+    t_cyclic("cyclic_trimmed", 12, 1);
+    t_single();
+    t_ack();
+    t_refusals();
+    t_start_rewrite();
+    t_reactivate();
+    t_update();
+    t_steps_inside();
+    if (SYNC1_EN) begin
+      t_sync1("sync1_shift", 1500, 1);
+      t_sync1("sync1_multiple", 0, 3);
+    end
+    t_reset_mid_pulse();
+    t_jitter();
+    t_far_start();
+    t_steps_beyond();
+    $display("%0d checks, %0d errors, %0d SYNC0 jobs, %0d SYNC1 jobs", checks, errors,
+             job_count[0], job_count[1]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_sync failed");
+    $finish;
+  end
+
+endmodule

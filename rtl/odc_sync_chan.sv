@@ -1,0 +1,570 @@
+// Otley-DC SYNC output channel
+
+module odc_sync_chan
+  import odc_pkg::*;
+#(
+    parameter job_e JOB     = JOB_SYNC0,
+    parameter bit   FINE_EN = 1'b1,
+    parameter int   WIDTH_W = 18
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  systime_t                i_time,
+    input  logic                    i_step,
+    input  logic                    i_load,
+    input  logic      [   NS_W-1:0] i_load_target,
+    input  logic                    i_load_adv,
+    input  logic                    i_stop,
+    input  logic                    i_auto_adv,
+    input  logic                    i_single,
+    input  logic                    i_ack_mode,
+    input  logic                    i_ack,
+    input  logic      [       31:0] i_incr,
+    input  logic      [WIDTH_W-1:0] i_width,
+    output logic                    o_req,
+    input  logic                    i_gnt,
+    output seq_opnd_t               o_opnd,
+    input  seq_res_t                i_res,
+    output logic                    o_sync,
+    output logic      [        3:0] o_fine,
+    output logic                    o_running,
+    output logic                    o_free,
+    output logic                    o_idle,
+    output logic                    o_edge,
+    output logic                    o_rise,
+    output logic                    o_overrun,
+    output logic                    o_late,
+    output logic                    o_new_target,
+    output logic      [   NS_W-1:0] o_target
+);
+
+  // Compare offset in window units (2^-12 ns). With fine codes the compare
+  // runs one clock ahead and opens 16 steps early, so the placement stage
+  // sees the target between one and two ticks ahead of the sampled time.
+  localparam int WIN_W = 32;
+  localparam logic [WIN_W-1:0] CMP_OFS = FINE_EN ? WIN_W'(15360) : WIN_W'(1);
+  localparam int POS_W = 9;
+  localparam logic [POS_W-1:0] POS_OFS = POS_W'(450);
+
+  typedef enum logic [2:0] {
+    TGT_NONE,
+    TGT_JOB,
+    TGT_WAIT,
+    TGT_READY,
+    TGT_ARMED
+  } tgt_e;
+
+  typedef enum logic {
+    JOB_CHECK,
+    JOB_ADVANCE
+  } kind_e;
+
+  // Control state
+  logic              run_r;
+  logic              run_nxt;
+  tgt_e              tgt_r;
+  tgt_e              tgt_nxt;
+  logic              fall_armed_r;
+  logic              fall_armed_nxt;
+  logic              high_r;
+  logic              high_nxt;
+
+  // Job state
+  logic              need_r;
+  logic              need_nxt;
+  kind_e             kind_r;
+  kind_e             kind_nxt;
+  logic              req_r;
+  logic              req_nxt;
+  logic              busy_r;
+  logic              busy_nxt;
+  logic              discard_r;
+  logic              discard_nxt;
+  logic              stale_r;
+  logic              stale_nxt;
+  logic              fresh_r;
+  logic              fresh_nxt;
+
+  // Targets and compare
+  logic  [ NS_W-1:0] target_r;
+  logic  [ NS_W-1:0] target_nxt;
+  ts_t               job_d_r;
+  ts_t               job_d_nxt;
+  logic  [WIN_W-1:0] fall_win_r;
+  logic  [WIN_W-1:0] fall_win_nxt;
+  logic  [POS_W-1:0] fall_pos_r;
+  logic  [POS_W-1:0] fall_pos_nxt;
+  logic  [WIN_W-1:0] cmp_win_r;
+  logic  [WIN_W-1:0] cmp_win_nxt;
+  logic  [POS_W-1:0] cmp_pos_r;
+  logic  [POS_W-1:0] cmp_pos_nxt;
+  logic              recheck_bit_r;
+
+  // Result decode
+  logic              res_mine;
+  logic              res_sel0;
+  logic              res_sel1;
+  logic              res_last;
+  logic  [WIN_W-1:0] res_win;
+  logic  [POS_W-1:0] res_pos;
+  logic              arm_fall;
+  logic  [WIN_W-1:0] arm_win;
+  logic  [POS_W-1:0] arm_pos;
+  logic              check_ok;
+
+  // Compare
+  logic  [WIN_W-1:0] now_win;
+  logic              now_win_carry;
+  logic  [WIN_W-1:0] cmp_diff;
+  logic              cmp_armed;
+  logic              kill;
+  logic              hit;
+  logic              rise_hit;
+  logic              fall_hit;
+  logic              rise_out;
+  logic  [POS_W-1:0] now_pos;
+  logic  [POS_W-1:0] hit_pos;
+  logic              recheck;
+
+  // Events
+  logic              late;
+  logic              new_target;
+  logic              overrun;
+  logic              ack_drop;
+
+  // Output pipeline
+  logic              edge_valid;
+  logic              edge_fall;
+  logic  [      3:0] edge_code;
+  logic              sync_r;
+  logic              sync_nxt;
+  logic  [      3:0] fine_r;
+  logic              rise_irq_r;
+
+  // Decode results of this channel's job
+  assign res_mine      = i_res.valid & (i_res.job == JOB);
+  assign res_sel0      = res_mine & (i_res.sel == 2'd0) & ~discard_r;
+  assign res_sel1      = res_mine & (i_res.sel == 2'd1) & ~discard_r;
+  assign res_last      = res_mine & i_res.last;
+  assign res_win       = {i_res.value[27:0], 4'h0};
+  assign res_pos       = i_res.value[POS_W-1:0];
+
+  // Form the compare value of the next arming. While a rise is armed the
+  // next arming is its fall, so the choice depends on state alone and the
+  // subtraction does not follow the compare.
+  assign arm_fall      = tgt_r == TGT_ARMED;
+  assign arm_win       = (arm_fall ? fall_win_r : {target_r[19:0], 12'h000}) - CMP_OFS;
+  assign arm_pos       = (arm_fall ? fall_pos_r : {target_r[0], 8'h00}) - POS_OFS;
+
+  // A step in the clock of the result makes its check stale as well
+  assign check_ok      = res_last & ~discard_r & ~stale_r & ~i_step;
+  assign late          = check_ok & i_res.flag[0];
+
+  // Compare the window of the time with the armed value. The carry rounds
+  // the time up to the window grid, so the hit means time > target - offset.
+  assign now_win       = {i_time.ns[19:0], i_time.frac[31:20]};
+  assign now_win_carry = FINE_EN ? |i_time.frac[19:0] : 1'b0;
+  assign cmp_diff      = now_win + ~cmp_win_r + WIN_W'(now_win_carry);
+  assign cmp_armed     = (tgt_r == TGT_ARMED) | fall_armed_r;
+  assign kill          = i_step | i_stop | late;
+  assign hit           = cmp_armed & ~cmp_diff[WIN_W-1] & ~kill;
+  assign rise_hit      = hit & ~fall_armed_r;
+  assign fall_hit      = hit & fall_armed_r;
+  assign rise_out      = rise_hit & ~high_r;
+
+  // Form the target position below the next edge, floor of 2^-8 ns
+  assign now_pos       = {i_time.ns[0], i_time.frac[31:24]};
+  assign hit_pos       = cmp_pos_r + ~now_pos + POS_W'(~|i_time.frac[23:0]);
+
+  // Re-check a distant target when the window moves
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recheck_bit_r <= 1'b0;
+    end else begin
+      recheck_bit_r <= i_time.ns[SYNC_RECHECK_BIT];
+    end
+  end
+
+  assign recheck  = recheck_bit_r ^ i_time.ns[SYNC_RECHECK_BIT];
+  assign ack_drop = i_ack & i_ack_mode & sync_r;
+
+  // Channel control
+  always_comb begin
+    run_nxt        = run_r;
+    tgt_nxt        = tgt_r;
+    fall_armed_nxt = fall_armed_r;
+    high_nxt       = high_r;
+    need_nxt       = need_r;
+    kind_nxt       = kind_r;
+    req_nxt        = req_r;
+    busy_nxt       = busy_r;
+    discard_nxt    = discard_r;
+    stale_nxt      = stale_r;
+    fresh_nxt      = fresh_r;
+    target_nxt     = target_r;
+    job_d_nxt      = job_d_r;
+    fall_win_nxt   = fall_win_r;
+    fall_pos_nxt   = fall_pos_r;
+    cmp_win_nxt    = cmp_win_r;
+    cmp_pos_nxt    = cmp_pos_r;
+    new_target     = 1'b0;
+    overrun        = 1'b0;
+
+    // Hand over the request
+    if (req_r && i_gnt) begin
+      req_nxt  = 1'b0;
+      busy_nxt = 1'b1;
+    end
+
+    // Take the results. An advanced target is kept even when its check is
+    // stale, so a repeated job only checks it.
+    if (res_sel0) begin
+      target_nxt = i_res.value[TS_W-1:TS_FRAC_W];
+      if (kind_r == JOB_ADVANCE) begin
+        fresh_nxt = 1'b1;
+        kind_nxt  = JOB_CHECK;
+      end
+    end
+    if (res_sel1) begin
+      fall_win_nxt = res_win;
+      fall_pos_nxt = res_pos;
+    end
+    if (res_last) begin
+      busy_nxt    = 1'b0;
+      discard_nxt = 1'b0;
+      stale_nxt   = 1'b0;
+    end
+    if (check_ok && !i_res.flag[0]) begin
+      tgt_nxt = i_res.flag[1] ? TGT_READY : TGT_WAIT;
+      if (fresh_r) begin
+        new_target = 1'b1;
+        fresh_nxt  = 1'b0;
+      end
+    end
+
+    // Arm the rise once the compare is free
+    if (run_r && (tgt_r == TGT_READY) && !fall_armed_r) begin
+      tgt_nxt     = TGT_ARMED;
+      cmp_win_nxt = arm_win;
+      cmp_pos_nxt = arm_pos;
+    end
+
+    // Ask again for a target beyond the window
+    if (run_r && (tgt_r == TGT_WAIT) && recheck) begin
+      tgt_nxt  = TGT_JOB;
+      need_nxt = 1'b1;
+      kind_nxt = JOB_CHECK;
+    end
+
+    // Act on a compare hit
+    if (fall_hit) begin
+      fall_armed_nxt = 1'b0;
+      high_nxt       = 1'b0;
+      if (i_single) begin
+        run_nxt = 1'b0;
+      end
+    end
+    if (rise_hit) begin
+      tgt_nxt = TGT_NONE;
+      if (high_r) begin
+        overrun = 1'b1;
+      end else begin
+        high_nxt = 1'b1;
+        if (!i_ack_mode) begin
+          fall_armed_nxt = 1'b1;
+          cmp_win_nxt    = arm_win;
+          cmp_pos_nxt    = arm_pos;
+        end
+      end
+      if (i_auto_adv) begin
+        tgt_nxt  = TGT_JOB;
+        need_nxt = 1'b1;
+        kind_nxt = JOB_ADVANCE;
+      end
+    end
+    if (ack_drop) begin
+      high_nxt = 1'b0;
+    end
+
+    // Raise a pending request and take the time with it
+    if (need_r && !req_r && !busy_r && !i_step) begin
+      req_nxt   = 1'b1;
+      need_nxt  = 1'b0;
+      job_d_nxt = {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]};
+    end
+
+    // Disarm on a step and check the target again from the new time
+    if (i_step) begin
+      fall_armed_nxt = 1'b0;
+      high_nxt       = 1'b0;
+      if ((req_r || busy_r) && !discard_r) begin
+        need_nxt = 1'b1;
+        if (!res_last) begin
+          stale_nxt = 1'b1;
+        end
+      end
+      if ((tgt_r == TGT_WAIT) || (tgt_r == TGT_READY) || (tgt_r == TGT_ARMED)) begin
+        tgt_nxt  = TGT_JOB;
+        need_nxt = 1'b1;
+        kind_nxt = JOB_CHECK;
+      end
+      if (i_single && (tgt_r == TGT_NONE) && !need_r) begin
+        run_nxt = 1'b0;
+      end
+    end
+
+    // Stop, by command or on a late target
+    if (i_stop || late) begin
+      run_nxt        = 1'b0;
+      tgt_nxt        = TGT_NONE;
+      fall_armed_nxt = 1'b0;
+      high_nxt       = 1'b0;
+      need_nxt       = 1'b0;
+      stale_nxt      = 1'b0;
+      req_nxt        = req_r & ~i_gnt;
+      if ((req_r || busy_r) && !res_last) begin
+        discard_nxt = 1'b1;
+      end
+    end
+
+    // Load a new target and check it
+    if (i_load) begin
+      run_nxt    = 1'b1;
+      target_nxt = i_load_target;
+      tgt_nxt    = TGT_JOB;
+      need_nxt   = 1'b1;
+      kind_nxt   = i_load_adv ? JOB_ADVANCE : JOB_CHECK;
+      fresh_nxt  = ~i_load_adv;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r        <= 1'b0;
+      tgt_r        <= TGT_NONE;
+      fall_armed_r <= 1'b0;
+      high_r       <= 1'b0;
+      need_r       <= 1'b0;
+      kind_r       <= JOB_CHECK;
+      req_r        <= 1'b0;
+      busy_r       <= 1'b0;
+      discard_r    <= 1'b0;
+      stale_r      <= 1'b0;
+      fresh_r      <= 1'b0;
+    end else begin
+      run_r        <= run_nxt;
+      tgt_r        <= tgt_nxt;
+      fall_armed_r <= fall_armed_nxt;
+      high_r       <= high_nxt;
+      need_r       <= need_nxt;
+      kind_r       <= kind_nxt;
+      req_r        <= req_nxt;
+      busy_r       <= busy_nxt;
+      discard_r    <= discard_nxt;
+      stale_r      <= stale_nxt;
+      fresh_r      <= fresh_nxt;
+    end
+  end
+
+  // Datapath registers need no reset, every use is guarded by control state
+  always_ff @(posedge i_clk) begin
+    target_r   <= target_nxt;
+    job_d_r    <= job_d_nxt;
+    fall_win_r <= fall_win_nxt;
+    fall_pos_r <= fall_pos_nxt;
+    cmp_win_r  <= cmp_win_nxt;
+    cmp_pos_r  <= cmp_pos_nxt;
+  end
+
+  // Job operands
+  always_comb begin
+    o_opnd      = '0;
+    o_opnd.a    = {target_r, 8'h00};
+    o_opnd.b    = {32'h0, i_incr, 8'h00};
+    o_opnd.c    = {(NS_W - WIDTH_W)'(0), i_width, 8'h00};
+    o_opnd.d    = job_d_r;
+    o_opnd.mode = {1'b0, kind_r == JOB_CHECK};
+  end
+
+  assign o_req = req_r;
+
+  // Edge timing
+  if (FINE_EN) begin : g_fine
+    logic             stage_valid_r;
+    logic             stage_fall_r;
+    logic [POS_W-1:0] stage_pos_r;
+    logic             defer_r;
+    logic             defer_fall_r;
+    logic             place_valid;
+    logic             place_defer;
+    logic [      3:0] place_code;
+    logic             place_fall;
+
+    // Register the hit and its position
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stage_valid_r <= 1'b0;
+        stage_fall_r  <= 1'b0;
+        stage_pos_r   <= '0;
+      end else begin
+        stage_valid_r <= rise_out | fall_hit;
+        stage_fall_r  <= fall_hit;
+        stage_pos_r   <= hit_pos;
+      end
+    end
+
+    odc_sync_place #(
+        .POS_W(POS_W)
+    ) u_place (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_load & ~run_r),
+        .i_valid(stage_valid_r & ~kill),
+        .i_fall (stage_fall_r),
+        .i_pos  (stage_pos_r),
+        .o_valid(place_valid),
+        .o_defer(place_defer),
+        .o_code (place_code),
+        .o_fall (place_fall)
+    );
+
+    // Hold an edge that falls on code 16 for the next clock, at code 0
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        defer_r      <= 1'b0;
+        defer_fall_r <= 1'b0;
+      end else begin
+        defer_r      <= place_defer & ~kill;
+        defer_fall_r <= place_fall;
+      end
+    end
+
+    assign edge_valid = place_valid | (defer_r & ~kill);
+    assign edge_fall  = place_valid ? place_fall : defer_fall_r;
+    assign edge_code  = place_valid ? place_code : 4'h0;
+  end else begin : g_coarse
+    logic unused_pos;
+
+    assign unused_pos = ^{hit_pos, cmp_pos_r};
+    assign edge_valid = rise_out | fall_hit;
+    assign edge_fall  = fall_hit;
+    assign edge_code  = 4'h0;
+  end
+
+  // Drive the output
+  always_comb begin
+    if (kill || ack_drop) begin
+      sync_nxt = 1'b0;
+    end else if (edge_valid) begin
+      sync_nxt = ~edge_fall;
+    end else begin
+      sync_nxt = sync_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sync_r     <= 1'b0;
+      fine_r     <= 4'h0;
+      rise_irq_r <= 1'b0;
+    end else begin
+      sync_r     <= sync_nxt;
+      fine_r     <= (edge_valid && !kill) ? edge_code : 4'h0;
+      rise_irq_r <= sync_nxt & ~sync_r;
+    end
+  end
+
+  assign o_sync       = sync_r;
+  assign o_fine       = fine_r;
+  assign o_running    = run_r;
+  assign o_free       = (tgt_r == TGT_NONE) & ~need_r & ~req_r & ~busy_r;
+  assign o_idle       = o_free & ~fall_armed_r & ~high_r & ~sync_r;
+  assign o_edge       = rise_hit;
+  assign o_rise       = rise_irq_r;
+  assign o_overrun    = overrun;
+  assign o_late       = late;
+  assign o_new_target = new_target;
+  assign o_target     = target_r;
+
+`ifndef SYNTHESIS
+  logic            sva_after_step_r;
+  logic [NS_W-1:0] sva_since_target;
+
+  // Track a step until a check that was requested after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_after_step_r <= 1'b0;
+    end else if (i_step) begin
+      sva_after_step_r <= 1'b1;
+    end else if (check_ok) begin
+      sva_after_step_r <= 1'b0;
+    end
+  end
+
+  assign sva_since_target = i_time.ns - target_r;
+
+  no_stale_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> !sva_after_step_r);
+
+  armed_inside_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tgt_r == TGT_ARMED) && !i_step |->
+    (sva_since_target < NS_W'(1 << 19)) || (-sva_since_target < NS_W'(1 << 19)));
+
+  one_rise_per_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> (tgt_r == TGT_ARMED));
+
+  rise_needs_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !sync_r && sync_nxt |-> edge_valid && !edge_fall);
+
+  rise_out_needs_armed_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rise_out |-> (tgt_r == TGT_ARMED) && !fall_armed_r && run_r);
+
+  no_edge_in_step_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> !o_sync && (o_fine == 4'h0));
+
+  if (FINE_EN) begin : g_assert_fine
+    logic [TS_W-1:0] sva_distance;
+
+    assign sva_distance = {target_r, 8'h00} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
+                        - TS_W'(|i_time.frac[FRAC_W-TS_FRAC_W-1:0]);
+
+    rise_hit_one_tick_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rise_hit |-> (sva_distance >= TS_W'(479)) && (sva_distance < TS_W'(960)));
+  end else begin : g_assert_exact
+    rise_at_first_edge_past_target :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tgt_r == TGT_ARMED) && !fall_armed_r && !kill |-> rise_hit == !sva_since_target[NS_W-1]);
+  end
+
+  if (!FINE_EN) begin : g_assert_coarse
+    codes_zero_without_fine :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fine == 4'h0);
+  end
+
+  request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_gnt |=> req_r);
+
+  operands_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_r && !i_gnt && !discard_r && !i_stop |=> $stable(
+      o_opnd.a
+  ) && $stable(
+      o_opnd.d
+  ));
+
+  grant_only_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> req_r);
+
+  single_armed_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !((tgt_r == TGT_ARMED) && fall_armed_r));
+
+  whole_ns_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_mine && (i_res.sel != 2'd2) |-> (i_res.value[TS_FRAC_W-1:0] == '0));
+`endif
+
+endmodule
