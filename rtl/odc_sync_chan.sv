@@ -351,6 +351,8 @@ module odc_sync_chan
       discard_r    <= 1'b0;
       stale_r      <= 1'b0;
       fresh_r      <= 1'b0;
+      // Reset the target too, because the NEXT registers show it
+      target_r     <= '0;
     end else begin
       run_r        <= run_nxt;
       tgt_r        <= tgt_nxt;
@@ -363,12 +365,12 @@ module odc_sync_chan
       discard_r    <= discard_nxt;
       stale_r      <= stale_nxt;
       fresh_r      <= fresh_nxt;
+      target_r     <= target_nxt;
     end
   end
 
   // Datapath registers need no reset, every use is guarded by control state
   always_ff @(posedge i_clk) begin
-    target_r   <= target_nxt;
     job_d_r    <= job_d_nxt;
     fall_win_r <= fall_win_nxt;
     fall_pos_r <= fall_pos_nxt;
