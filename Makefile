@@ -30,7 +30,9 @@ elab-%:
 	$(ELAB) --top odc_top -f rtl/odc_$*.f
 
 formal:
-	BUILD_DIR=$(BUILD_DIR)/formal dv/run_formal.sh
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/formal dv/run_formal.sh
+	@echo "== exhaustive check of the SYNC placement rule"
+	python3 dv/sync_place_check.py
 
 mutants:
 	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/mutants dv/mutants/run_mutants.sh dv/mutants/mutants.tsv

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Otley-DC mutant run
 #
-# Table columns (tab separated): id file line class old new test joined waiver
+# Table columns (tab separated): id file line class old new tests joined waiver
+# tests is a comma-separated list of catching tests, run in order until one fails.
 # Each joined mutant is applied to a copy of the tree and run against its test. A mutant is killed when the
 # test fails at run time (a failed check, an assertion or the cycle watchdog). A mutant that does not build,
 # or whose line no longer holds the old text, fails the run: its row must leave the table.
@@ -27,29 +28,36 @@ run_mutant() {
   NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$tree/$file" > "$tree/mutant.sv"
   mv "$tree/mutant.sv" "$tree/$file"
 
-  # Find the test and check that the mutant builds
-  local entry
-  entry=$(grep -E "^$test[[:space:]]" "$root/dv/tests.list" | head -n 1)
-  if [ -z "$entry" ]; then
-    echo "NOTEST   $id test $test is not in the test list"
-    return
-  fi
-  read -r _ flist top _ <<< "$entry"
-  if ! (cd "$tree" && $SIM_ELAB -f "$flist" --top "$top" > elab.log 2>&1); then
-    echo "NOBUILD  $id $file:$line"
-    return
-  fi
-
-  # Run the catching test on the mutant
-  echo "$entry" > "$tree/one.list"
-  if (cd "$tree" && BUILD_DIR=run JOBS=1 dv/run_tests.sh one.list > run.log 2>&1); then
-    if [ "$waiver" != "-" ]; then
-      echo "WAIVED   $id $file:$line ($waiver)"
-    else
-      echo "SURVIVED $id $file:$line $class by $test"
+  # Run the catching tests in order until one fails; each must be in the test list and build
+  local name entry flist top killer=""
+  for name in ${test//,/ }; do
+    entry=$(grep -E "^$name[[:space:]]" "$root/dv/tests.list" | head -n 1)
+    if [ -z "$entry" ]; then
+      echo "NOTEST   $id test $name is not in the test list"
+      return
     fi
+    read -r _ flist top _ <<< "$entry"
+    if ! (cd "$tree" && $SIM_ELAB -f "$flist" --top "$top" > "elab_$name.log" 2>&1); then
+      echo "NOBUILD  $id $file:$line with $name"
+      return
+    fi
+    echo "$entry" > "$tree/one.list"
+    if ! (cd "$tree" && BUILD_DIR="run_$name" JOBS=1 dv/run_tests.sh one.list > "run_$name.log" 2>&1); then
+      # A wall-clock time-out is no kill; the testbench's cycle watchdog is
+      if grep -q ' time-out$' "$tree/run_$name.log"; then
+        echo "TIMEOUT  $id $file:$line with $name"
+        return
+      fi
+      killer=$name
+      break
+    fi
+  done
+  if [ -n "$killer" ]; then
+    echo "KILLED   $id $file:$line by $killer"
+  elif [ "$waiver" != "-" ]; then
+    echo "WAIVED   $id $file:$line ($waiver)"
   else
-    echo "KILLED   $id $file:$line by $test"
+    echo "SURVIVED $id $file:$line $class against $test"
   fi
 }
 export -f run_mutant
