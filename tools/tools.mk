@@ -9,6 +9,7 @@ ELAB = gatesyn lint --rules chip --no-latches
 
 # Synthesis at the slow corner
 SYNTH = gatesyn tools/synth.tcl
+SYNTH_SUMMARY = tools/synth_summary.sh
 
 export SIM SIM_RANDINIT
 
