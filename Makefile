@@ -41,9 +41,9 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*
-	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* flat
-	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* units
-	syn/synth_summary.sh $(BUILD_DIR)/synth/$*
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* flat > $(BUILD_DIR)/synth/$*/flat.log 2>&1
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* units > $(BUILD_DIR)/synth/$*/units.log 2>&1
+	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/$*
 
 clean:
 	rm -rf $(BUILD_DIR)
