@@ -1,0 +1,141 @@
+Otley-DC design review
+======================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and reported only faults
+that they could show with a failing case. A second review of the plan added
+DR-10 to DR-15. Each fault was fixed in the plan before the RTL was written,
+and the table gives the test or run that now covers it. A row whose test does
+not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A downstream port armed at the arm byte, which arrives about 2.7 µs
+       into the frame, misses the frame that came back after 1.1 µs and
+       captures the next one, so the loop difference is off by a whole cycle.
+       A host arm can pair port 0's next frame with an older frame still on
+       the loop.
+     - High
+     - Ports 1 to 3 always hold their first start of frame after each port-0
+       start of frame. A datagram arm takes the held captures of its own
+       frame, and a host arm takes effect at the next port-0 start of frame.
+     - ``frame_arm_def`` and ``frame_arm_min_rs7`` (short loop, long loop and an unreturned port), ``frame_host_arm_timing_def`` and ``_min_rs7`` (host arm with a frame in flight), ``port_latch_unit_s1`` to ``_s3``
+   * - DR-2
+     - With e = compensated - written positive for a node that is ahead, a
+       trim of the same sign speeds the node up, and 1 µs of error grows to
+       the clamp.
+     - High
+     - The servo applies trim = -(P + I). A positive trim makes the node
+       faster.
+     - Not built yet: servo unit test and top-level lock test
+   * - DR-3
+     - Placing each SYNC edge alone on the fine grid turns a 0.002-step change
+       of the ideal period into a two-step change of the placed period
+       (234 ps against a bound near 118 ps).
+     - High
+     - Each edge goes to one of the two grid points around its ideal time,
+       chosen from the previous edges, so consecutive periods differ by at
+       most the slew term plus one step. The jitter bound assumes one servo
+       update per period and grows with k updates.
+     - ``dv/sync_place_check.py`` (exhaustive over the fraction space, in ``make formal``), the SYNC ``place`` proof, ``sync_jitter_def`` with the trim at zero. The run with the servo active is not possible until the servo is built, and the rule meets the bound only when the slew term modulo one fine step is at most 14 units (a listed known issue)
+   * - DR-4
+     - A +20 µs step with the target 10 µs ahead fires the armed compare at
+       once, and a -600 µs step wraps the ±524 µs window and fires too.
+     - High
+     - The step strobe disarms both compares and drops a pulse in progress in
+       the clock the step lands. Only the re-check job re-arms or declares the
+       target late.
+     - ``sync_steps_def``, ``sync_step_matrix_def``, ``sync_steps_random_def_s1`` and their minimal-build runs (forward and backward steps inside and beyond the window with SYNC0 and SYNC1 running), the SYNC ``coarse`` and ``fine`` proofs with an unconstrained step strobe (bounded, depth 20)
+   * - DR-5
+     - A step of -1 ns kept as a 32-bit addend loses the upper-word carry, a
+       4.29 s error. Kept as 33 bits it needs a carry of two.
+     - High
+     - The addend S = step + 1 ns is formed in full 64 bits before the step
+       tick, so the low add carries at most one.
+     - Time-base proof (``make formal``) with unconstrained steps and loads in
+       the carry window, ``timebase_unit_s1`` to ``_s3``, ``host_step_def``
+       and ``host_step_min``
+   * - DR-6
+     - A host trim write in free-run moved the trim by 5 ppm in one step and
+       shifted the SYNC0 period by 625 ps.
+     - Medium
+     - The applied trim moves toward the host trim by at most the slew limit
+       per free-run interval, and no path changes the trim by more.
+     - Not built yet: monitor unit test and an assertion on every trim change
+   * - DR-7
+     - Right-shift gains alone give 0.001 per cycle, so 1 µs of error is still
+       300 ns after 400 cycles, and a left shift of a large error wraps.
+     - Medium
+     - Signed shift counts from -16 to +15, saturation instead of wrap,
+       18-bit or wider slew limits and starting gains in the specification.
+     - Not built yet: servo unit tests, NumPy loop comparison, lock test
+   * - DR-8
+     - Comparing the sum in the clock it is formed puts two carry chains in
+       one stage (about 2.5 ns), and the recount reaches 42 of 42 clocks.
+     - Medium
+     - The comparator reads registered values only. The schedule proof may
+       assume frame-caused jobs 42 clocks apart, which the specification
+       states as a rule of the byte interface.
+     - Sequencer proof (``make formal``), ``seq_unit`` tests, ``make synth``
+   * - DR-9
+     - The area guide put the minimal build near 16,000 cells against 12,000.
+     - Medium
+     - A separate minimal budget with each removable feature as an increment.
+     - ``make synth`` on both builds, figures in the README
+   * - DR-10
+     - Writing the offset already in force steps by zero, yet the step strobe
+       disarms SYNC0 50 ns before its edge, the re-check finds the target
+       late and the output stops.
+     - High
+     - The time base drops a step of zero. It raises no strobe, so nothing is
+       disarmed and the monitor is not disturbed.
+     - ``host_zero_step_def``, ``host_zero_step_min``, ``timebase_unit_s1``
+       and ``sync_offset_zero_def`` and ``_min`` (a zero offset rewrite 50 ns before a SYNC0 edge), ``frame_step_mid_def``
+   * - DR-11
+     - A reference node, which never applies a difference, enters acquire on
+       a time load, then holdover when its missing-reference timer expires,
+       and stays there with its trim frozen.
+     - Medium
+     - A step enters acquire only on a node with the servo enabled that is not
+       the reference. Otherwise the monitor stays in or returns to free-run.
+     - Not built yet: the rule is in the specification, section Drift servo
+       and monitor, and the case is in the monitor's test plan
+   * - DR-12
+     - A host step in mid-frame lets a time difference formed from the frame's
+       old start-of-frame time reach the servo, and a loop difference whose
+       two ends straddle the step is off by the step.
+     - High
+     - Every step marks the open frame stale and drops its difference, and a
+       receive-time measurement that spans a step is flagged invalid.
+     - ``frame_step_mid_def`` and ``_min_rs7`` (STALE and INVALID), ``dgram_unit_s1``, ``port_latch_unit_s1``
+   * - DR-13
+     - With a re-check only at each change of ns[19], a 1 ms SYNC target just
+       after a window boundary goes from out of window to late between two
+       re-checks, once in about 8,000 cycles.
+     - Medium
+     - Targets beyond the window are re-checked at every change of ns[18],
+       every 262,144 ns.
+     - ``sync_window_def`` and ``_min`` (a far start and a cycle longer than the window, armed by the re-check). The 1 ms case over 8,192 cycles is not run
+   * - DR-14
+     - Receive times that already contain the offset make a restarted master
+       write offset 0, and the node steps back by the old offset.
+     - High
+     - Receive-time registers report local time, system time minus the offset
+       in force, so rewriting the same offset steps by zero.
+     - ``frame_arm_def``, ``frame_wrap32_def`` and ``frame_master_def`` (receive times checked as local time, master delays within 0.25 ns)
+   * - DR-15
+     - The schedule proof assumed at most one offset step per byte time,
+       which a host offset write cannot guarantee.
+     - Medium
+     - Only the frame-caused jobs are spaced in the proof. Host offset
+       commits are unconstrained and counted in the worst case.
+     - Sequencer proof (``make formal``) and the recount in the specification,
+       section Arithmetic sequencer
