@@ -605,9 +605,41 @@ task automatic host_reset_mid_access(bit write, logic [11:0] addr, logic [31:0] 
   host_no_waits = 1'b1;
 endtask
 
-task automatic host_reset();
+// Write a high word and hold reset for reset_clocks from clock c + after,
+// where c is the clock in which the write is on the register path. With after
+// = 1 reset meets the completion clock, so the transfer is taken up again.
+task automatic host_cut_by_reset(logic [11:0] addr, logic [31:0] data, int unsigned after,
+                                 int unsigned reset_clocks, string what);
   apb_result_t     result;
   longint unsigned path;
+  longint unsigned first_edge;
+  clk_rst.drive_point();
+  path = tb_if.cycle + 2;
+  host_irq_check_en = 1'b0;
+  fork
+    begin
+      apb.access(1'b1, addr, data, 4'hF, result);
+      if (after == 1) host_no_waits = 1'b0;
+      host_check_write(result, what);
+      host_no_waits = 1'b1;
+    end
+    begin
+      clk_rst.before_edge(path + after);
+      tb_if.rst_n = 1'b0;
+      clk_rst.clocks(reset_clocks);
+      tb_if.rst_n = 1'b1;
+      first_edge  = tb_if.cycle + 1;
+      hmodel.reset(first_edge);
+    end
+  join
+  host_irq_check_en = 1'b1;
+  chk.check(result.completed, {what, ": transfer completed"});
+  if (after == 1)
+    chk.check_eq({what, ": completion two clocks after reset"}, result.done_edge, first_edge + 2);
+  else chk.check_eq({what, ": completion before reset"}, result.done_edge, path + 1);
+endtask
+
+task automatic host_reset();
   host_start();
   chk.note("state before reset: registers, staging, snapshot, interrupts");
   host_write(REG_CTRL, 32'h3, 4'hF, "CTRL");
@@ -632,38 +664,24 @@ task automatic host_reset();
   host_start(3);
   host_read_map("reset value after traffic");
 
-  chk.note("a load dropped by reset before it lands");
+  chk.note("reset in the clocks up to the landing of a load");
   for (int k = 1; k <= 3; k++) begin
     host_write(REG_LOAD_LO, 32'h0000_4000, 4'hF, "LOAD_LO");
-    apb.access(1'b1, REG_LOAD_HI, 32'h10, 4'hF, result);
-    path = result.done_edge - 1;
-    host_irq_check_en = 1'b0;
-    clk_rst.before_edge(path + k);
-    tb_if.rst_n = 1'b0;
-    clk_rst.clocks(2);
-    tb_if.rst_n = 1'b1;
-    hmodel.reset(tb_if.cycle + 1);
-    host_irq_check_en = 1'b1;
+    host_cut_by_reset(REG_LOAD_HI, 32'h10, k, 2, $sformatf("LOAD_HI, reset at clock c+%0d", k));
     host_read_time($sformatf("time after a load cut by reset at clock c+%0d", k));
-    host_read_only(REG_IRQ_STATUS, "no IRQ_STEP from a dropped load");
+    host_read_only(REG_IRQ_STATUS, "IRQ_STATUS after a load cut by reset");
   end
 
-  chk.note("an offset step dropped by reset before it lands");
+  chk.note("reset in the clocks up to the landing of an offset step");
   for (int k = 1; k <= 8; k += 3) begin
     host_write(REG_OFFSET_LO, 32'h0000_0000, 4'hF, "OFFSET_LO");
-    apb.access(1'b1, REG_OFFSET_HI, 32'h0000_0100, 4'hF, result);
-    path = result.done_edge - 1;
-    host_irq_check_en = 1'b0;
-    clk_rst.before_edge(path + k);
-    tb_if.rst_n = 1'b0;
-    clk_rst.clocks(2);
-    tb_if.rst_n = 1'b1;
-    hmodel.reset(tb_if.cycle + 1);
-    host_irq_check_en = 1'b1;
+    host_cut_by_reset(REG_OFFSET_HI, 32'h0000_0100, k, 2, $sformatf(
+                      "OFFSET_HI, reset at clock c+%0d", k));
     clk_rst.clocks(SEQ_BUDGET + 8);
+    host_wait_known();
     host_read_time($sformatf("time after an offset write cut by reset at clock c+%0d", k));
     host_read_only(REG_OFFSET_HI, "OFFSET after reset");
-    host_read_only(REG_IRQ_STATUS, "no IRQ_STEP from a dropped offset step");
+    host_read_only(REG_IRQ_STATUS, "IRQ_STATUS after an offset write cut by reset");
   end
 
   chk.note("reset in the access phase of a transfer");
@@ -731,7 +749,15 @@ endtask
 bit host_dg_noise_en;
 bit host_dg_noise_run;
 
+// Stop random strobes a clock ahead of the start of frame, because the strobe
+// thread may already have driven one for the next edge in this low phase.
+// The caller turns them on again.
 task automatic host_open_frame();
+  if (host_dg_noise_run) begin
+    host_dg_noise_en = 1'b0;
+    clk_rst.drive_point();
+    clk_rst.clocks(1);
+  end
   clk_rst.drive_point();
   tb_if.sof_valid = 4'b0001;
   tb_if.sof_phase = 4'($urandom);
@@ -742,13 +768,24 @@ task automatic host_open_frame();
 endtask
 
 task automatic host_dg_noise();
-  longint unsigned strobes [$];
+  longint unsigned strobes  [$];
   longint unsigned count;
   longint unsigned dropped;
-  count   = 0;
-  dropped = 0;
+  longint unsigned sof_edge;
+  bit              sof_seen;
+  bit              room;
+  count    = 0;
+  dropped  = 0;
+  sof_edge = 0;
+  sof_seen = 1'b0;
   while (host_dg_noise_run) begin
     @(posedge clk);
+
+    // Note the last port-0 start of frame, in reset too
+    if (tb_if.sof_valid[0] !== 1'b0) begin
+      sof_edge = tb_if.cycle + 1;
+      sof_seen = 1'b1;
+    end
 
     // Check the return of a strobe four clocks back
     if (strobes.size() != 0 && strobes[0] + DG_RD_LATENCY == tb_if.cycle + 1) begin
@@ -770,8 +807,11 @@ task automatic host_dg_noise();
 
     @(negedge clk);
     tb_if.dg_valid = 1'b0;
-    tb_if.dg_read  = 1'b0;
-    if (host_dg_noise_en && $urandom_range(0, 2) == 0) begin
+    tb_if.dg_read = 1'b0;
+
+    // Keep the first strobe SEQ_BUDGET clocks after the start of frame
+    room = !sof_seen || tb_if.cycle + 1 >= sof_edge + SEQ_BUDGET;
+    if (host_dg_noise_en && room && $urandom_range(0, 2) == 0) begin
       logic [11:0] addr;
       addr = 12'($urandom);
       if ($urandom_range(0, 1)) addr = {3'b000, addr[8:0]};
@@ -882,7 +922,6 @@ task automatic host_random_run(bit with_datagrams);
       host_reset_mid_access($urandom_range(0, 1), pick[$urandom_range(0, 6)] | 12'h4, $urandom,
                             $urandom_range(1, 2), $urandom_range(1, 6), "random reset");
       host_no_waits = 1'b0;
-      host_dg_noise_en = 1'b0;
       host_open_frame();
       host_dg_noise_en = 1'b1;
     end

@@ -41,9 +41,9 @@ root, for example with `+TEST=host_reset_values`.
   their random start value through reset (for example 0x9A93_6C19 with
   `--two-state=random:1`).
 - Tests: `host_reset_values`, `host_map`, `host_reset`, `host_random`.
-- Status: open. Every failure of these tests on the current tree, default and
-  minimal builds and the random-start runs, is a read of 0x228 to 0x234 that
-  returns X or the random start value.
+- Status: resolved. The words read zero after reset on the current tree, and
+  `host_reset_values`, `host_map`, `host_reset` and `host_random` pass on the
+  default and minimal builds, the random-start runs included.
 
 ## H-4 Datagram requests delay a host transfer one clock late
 
