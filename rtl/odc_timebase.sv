@@ -31,7 +31,11 @@ module odc_timebase
 
   // Staged addend
   logic        [  NS_W-1:0] host_addend;
-  logic        [  NS_W-1:0] offset_addend;
+  logic        [WORD_W-1:0] lo_with_offset;
+  logic                     lo_with_offset_carry;
+  logic        [WORD_W-1:0] lo_without_offset;
+  logic                     lo_without_offset_carry;
+  logic        [WORD_W-1:0] hi_with_offset;
   logic                     addend_carry_in;
   logic        [WORD_W-1:0] addend_lo;
   logic                     addend_lo_carry;
@@ -107,12 +111,18 @@ module odc_timebase
   assign request_valid = host_load | (host_step & (|host_value)) | (offset_step & (|offset_value));
 
   // Form addend S = host value + offset step (+ 1 ns unless a load)
+  // The offset result is added unmasked and picked after the sums, because the
+  // strobe that qualifies it arrives late from the sequencer.
   assign host_addend = (host_load | host_step) ? host_value : '0;
-  assign offset_addend = offset_step ? offset_value : '0;
   assign addend_carry_in = ~host_load;
-  assign {addend_lo_carry, addend_lo} = {1'b0, host_addend[WORD_W-1:0]}
-      + {1'b0, offset_addend[WORD_W-1:0]} + {{WORD_W{1'b0}}, addend_carry_in};
-  assign addend_hi = host_addend[NS_W-1:WORD_W] + offset_addend[NS_W-1:WORD_W];
+  assign {lo_with_offset_carry, lo_with_offset} = {1'b0, host_addend[WORD_W-1:0]}
+      + {1'b0, offset_value[WORD_W-1:0]} + {{WORD_W{1'b0}}, addend_carry_in};
+  assign {lo_without_offset_carry, lo_without_offset} = {1'b0, host_addend[WORD_W-1:0]}
+      + {{WORD_W{1'b0}}, addend_carry_in};
+  assign hi_with_offset = host_addend[NS_W-1:WORD_W] + offset_value[NS_W-1:WORD_W];
+  assign {addend_lo_carry, addend_lo} = offset_step ? {lo_with_offset_carry, lo_with_offset}
+      : {lo_without_offset_carry, lo_without_offset};
+  assign addend_hi = offset_step ? hi_with_offset : host_addend[NS_W-1:WORD_W];
 
   // Stage the addend
   always_ff @(posedge i_clk) begin
