@@ -269,8 +269,15 @@ module odc_seq
   end
 
   // Micro-op of the execute stage, qualified by x_valid_r
+  // The operand selects are also kept decoded, one register per source word, to
+  // take the select decode and its fan-out off the adder path.
+  logic [3:0] y_pick_r;
   always_ff @(posedge i_clk) begin
-    x_op_r <= dec_op;
+    x_op_r      <= dec_op;
+    y_pick_r[0] <= dec_op.y_sel == Y_B;
+    y_pick_r[1] <= dec_op.y_sel == Y_C;
+    y_pick_r[2] <= dec_op.y_sel == Y_D;
+    y_pick_r[3] <= dec_op.y_sel == Y_PHASE;
   end
 
   // Execute
@@ -290,13 +297,10 @@ module odc_seq
       x_in = a_r[LO_W-1:0];
     end
 
-    unique case (x_op_r.y_sel)
-      Y_PHASE: y_in = LO_W'(phase_r);
-      Y_B: y_in = x_op_r.hi ? LO_W'(b_r[TS_W-1:LO_W]) : b_r[LO_W-1:0];
-      Y_C: y_in = x_op_r.hi ? LO_W'(c_r[TS_W-1:LO_W]) : c_r[LO_W-1:0];
-      Y_D: y_in = x_op_r.hi ? LO_W'(d_r[TS_W-1:LO_W]) : d_r[LO_W-1:0];
-      default: y_in = '0;
-    endcase
+    y_in = ({LO_W{y_pick_r[0]}} & (x_op_r.hi ? LO_W'(b_r[TS_W-1:LO_W]) : b_r[LO_W-1:0]))
+        | ({LO_W{y_pick_r[1]}} & (x_op_r.hi ? LO_W'(c_r[TS_W-1:LO_W]) : c_r[LO_W-1:0]))
+        | ({LO_W{y_pick_r[2]}} & (x_op_r.hi ? LO_W'(d_r[TS_W-1:LO_W]) : d_r[LO_W-1:0]))
+        | ({LO_W{y_pick_r[3]}} & LO_W'(phase_r));
 
     y_eff = x_op_r.sub ? ~y_in : y_in;
     carry_in = x_op_r.hi ? carry_r : x_op_r.sub;

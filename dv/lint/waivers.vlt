@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/odc_top.sv" -match "*seq_gnt*"
 
 // The drift servo is not built yet, so the time difference has no reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/odc_top.sv" -match "*tdiff*"
+
+// The operand select of the executing micro-op is read in its decoded copy y_pick_r.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/odc_seq.sv" -match "*x_op_r*"
