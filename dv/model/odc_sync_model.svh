@@ -220,6 +220,9 @@ class odc_sync_model;
   localparam logic [1:0] MODE_SINGLE = 2'd1;
   localparam logic [1:0] MODE_ACK = 2'd2;
 
+  // SYNC1 margin of the guard plus the sequencer budget after a SYNC0 target
+  localparam longint SYNC1_MARGIN_NS = longint'(SYNC_GUARD_NS) + 96;
+
   // Configuration check of the specification's refused configurations
   function bit config_ok(logic [1:0] mode, logic [31:0] cycle, logic [17:0] width,
                          logic [31:0] shift, logic [15:0] div, bit with_sync1);
@@ -230,7 +233,8 @@ class odc_sync_model;
     if (mode != MODE_SINGLE && longint'(cycle) < w + 256) return 1'b0;
     if (with_sync1) begin
       if (div == 0) return 1'b0;
-      if (mode != MODE_SINGLE && longint'(cycle) < w + longint'(shift) + 256) return 1'b0;
+      if (mode != MODE_SINGLE && longint'(cycle) < w + longint'(shift) + SYNC1_MARGIN_NS)
+        return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -371,7 +375,11 @@ class odc_sync_model;
     next_target[0] = target;
     next_reg[0] = target;
     if (running[1] && div_active != 0 && (number0 % div_active) == 0) begin
-      if (!(mode_active == MODE_SINGLE && number0 != 0)) sync1_bases.push_back(target);
+      // A base still waiting is replaced by the newer one
+      if (!(mode_active == MODE_SINGLE && number0 != 0)) begin
+        sync1_bases.delete();
+        sync1_bases.push_back(target);
+      end
     end
     sync1_offer(from_edge);
   endfunction
@@ -580,6 +588,8 @@ class odc_sync_model;
       return;
     end
     if (!act1 && running[1]) deactivate(1, edge_num);
+
+    // Ignore ACT1 while SYNC0 runs, because SYNC1 starts only with SYNC0
     if (!running[0]) begin
       if (running[1])
         note_ambiguous("activation while SYNC1 still runs from a single-shot activation");
@@ -614,18 +624,6 @@ class odc_sync_model;
       end
       sync0_new_target(start_shadow, edge_num + 1);
       sync0_arm(edge_num + 1);
-    end else if (act1 && !running[1]) begin
-      // Enabling SYNC1 alone while SYNC0 runs
-      if (!config_ok(mode_active, cycle_active, width_active, shift_active, div_active, 1'b1)) begin
-        cfg_err = 1'b1;
-        err_events++;
-        return;
-      end
-      running[1] = 1'b1;
-      phase[1] = IDLE;
-      err_rise[1] = 0;
-      err_fall[1] = 0;
-      note_ambiguous("SYNC1 enabled while SYNC0 runs: first base depends on job timing");
     end
   endfunction
 

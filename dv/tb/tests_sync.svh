@@ -294,6 +294,9 @@ endfunction
 
 // SYNC0 edge times and codes in cyclic mode over several configurations
 task automatic sync_cyclic();
+  logic [63:0] narrow_start;
+  logic [31:0] data;
+  logic        err;
   sync_begin(sync_random_load());
   for (int round = 0; round < 6; round++) begin
     logic [31:0] cycle;
@@ -326,6 +329,17 @@ task automatic sync_cyclic();
     sync_check_status("cyclic stopped");
     if (round == 2) sync_load(sync_random_load());
   end
+
+  chk.note("width written with bits above the 18-bit field");
+  narrow_start = sync_start_ahead(1000, 2000);
+  sync_configure(narrow_start, 1000, 32'hFFFC_0010);
+  apb.read(REG_SYNC0_WIDTH, data, err);
+  chk.check_eq("SYNC0_WIDTH keeps bits 17 to 0", data, 32'h0000_0010);
+  sync_activate(SYNC_CYCLIC);
+  sync_wait_until(narrow_start + 5 * 1000 + 100);
+  sync_check_status("18-bit width", 1'b1);
+  sync_compare("18-bit width");
+  sync_stop();
   sync_check_irq("cyclic");
   sync_finish("cyclic");
 endtask
@@ -789,7 +803,7 @@ task automatic sync1_shift();
     logic [31:0] shift;
     cycle = $urandom_range(12000, 2000);
     width = $urandom_range(600, 8);
-    shift = $urandom_range(cycle - width - 256, 1);
+    shift = $urandom_range(cycle - width - 352, 1);
     start = sync_start_ahead(500, 3000);
     chk.note($sformatf("round %0d: cycle %0d, width %0d, shift %0d", round, cycle, width, shift));
     sync_configure(start, cycle, width, shift, 1);
@@ -797,6 +811,31 @@ task automatic sync1_shift();
     sync_wait_until(start + 8 * cycle + 100);
     sync_check_status("shift mode", 1'b1, 1'b1);
     sync_compare("SYNC1 shift");
+    sync_stop();
+  end
+
+  chk.note("ACT1 written while SYNC0 runs alone is ignored");
+  begin
+    logic [63:0] start;
+    start = sync_start_ahead(1000, 2000);
+    sync_configure(start, 4000, 500, 1000, 1);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    sync_wait_until(start + 4000 + 2000);
+    sync_activate(SYNC_CYCLIC, 1'b1);
+    sync_check_status("ACT1 while SYNC0 runs", 1'b1, 1'b1);
+    sync_wait_until(start + 5 * 4000 + 100);
+    sync_compare("ACT1 while SYNC0 runs");
+    sync_stop();
+
+    chk.note("ACT1 cleared in a SYNC1 pulse stops SYNC1 alone");
+    start = sync_start_ahead(1000, 2000);
+    sync_write_start(start);
+    sync_activate(SYNC_CYCLIC, 1'b1);
+    sync_wait_until(start + 4000 + 1200);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    sync_check_status("ACT1 cleared", 1'b1);
+    sync_wait_until(start + 5 * 4000 + 100);
+    sync_compare("ACT1 cleared");
     sync_stop();
   end
   sync_check_irq("shift");
@@ -815,7 +854,7 @@ task automatic sync1_multiple();
     cycle = $urandom_range(4000, 1500);
     width = $urandom_range(400, 8);
     div = round + 2;
-    shift = round == 1 ? $urandom_range(cycle - width - 256, 1) : 0;
+    shift = round == 1 ? $urandom_range(cycle - width - 352, 1) : 0;
     start = sync_start_ahead(500, 3000);
     chk.note($sformatf("round %0d: cycle %0d, width %0d, shift %0d, N %0d", round, cycle, width,
                        shift, div));
@@ -831,18 +870,20 @@ task automatic sync1_multiple();
   sync_finish("SYNC1 multiple");
 endtask
 
+// One configuration of the refusal test
+typedef struct {
+  logic [1:0]  mode;
+  bit          act1;
+  logic [31:0] cycle;
+  logic [31:0] width;
+  logic [31:0] shift;
+  logic [31:0] div;
+  string       what;
+} sync_refuse_case_t;
+
 // Refused configurations set CFG_ERR and nothing runs
 task automatic sync_refuse();
-  typedef struct {
-    logic [1:0]  mode;
-    bit          act1;
-    logic [31:0] cycle;
-    logic [31:0] width;
-    logic [31:0] shift;
-    logic [31:0] div;
-    string       what;
-  } case_t;
-  case_t cases[$];
+  sync_refuse_case_t cases[$];
   cases.push_back('{2'd3, 1'b0, 5000, 100, 0, 1, "mode 3"});
   cases.push_back('{SYNC_CYCLIC, 1'b0, 5000, 7, 0, 1, "width 7 ns"});
   cases.push_back('{SYNC_SINGLE, 1'b0, 0, 0, 0, 1, "single-shot width 0"});
@@ -850,9 +891,13 @@ task automatic sync_refuse();
   cases.push_back('{SYNC_CYCLIC, 1'b0, 1256, 1000, 0, 1, "cycle exactly width + 256"});
   cases.push_back('{SYNC_ACK, 1'b0, 263, 100000, 0, 1, "acknowledged cycle below 264"});
   cases.push_back('{SYNC_ACK, 1'b0, 264, 100000, 0, 1, "acknowledged cycle 264"});
+  cases.push_back('{SYNC_ACK, 1'b0, 264, 0, 0, 1, "acknowledged width 0"});
   cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 0, 0, "SYNC1 divider 0"});
-  cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 4645, 1, "SYNC1 shift past the guard"});
-  cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 4644, 1, "SYNC1 shift at the guard"});
+  cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 4549, 1, "SYNC1 shift past the margin"});
+  cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 4548, 1, "SYNC1 shift at the margin"});
+  cases.push_back('{SYNC_CYCLIC, 1'b1, 5000, 100, 4602, 1, "SYNC1 shift 298 ns short of the cycle"});
+  cases.push_back('{SYNC_ACK, 1'b1, 5000, 100000, 4641, 1, "acknowledged SYNC1 shift past the margin"});
+  cases.push_back('{SYNC_ACK, 1'b1, 5000, 100000, 4640, 1, "acknowledged SYNC1 shift at the margin"});
   cases.push_back('{SYNC_SINGLE, 1'b1, 0, 100, 90000, 1, "single-shot with a long shift"});
   sync_begin(sync_random_load());
   foreach (cases[i]) begin
@@ -932,19 +977,32 @@ task automatic sync_refuse_sweep();
   cycles = '{5000, 2485, 40000};
   sync_begin(sync_random_load());
   foreach (widths[i]) begin
-    for (int extra = -40; extra <= 2; extra += 2) begin
+    int unsigned tried;
+    int unsigned refused;
+    tried = 0;
+    refused = 0;
+
+    // Sweep from 40 ns below the largest accepted shift to 60 ns above it
+    for (int extra = -40; extra <= 60; extra += 2) begin
       logic [31:0] shift;
       logic [31:0] data;
       logic        err;
-      shift = cycles[i] - widths[i] - 256 + 32'(extra);
+      shift = cycles[i] - widths[i] - 352 + 32'(extra);
       sync_clear_status();
       sync_configure(sync_start_ahead(3000, 3500), cycles[i], widths[i], shift, 1);
       sync_activate(SYNC_CYCLIC, 1'b1);
       apb.read(REG_SYNC_STATUS, data, err);
       chk.check_eq($sformatf("CFG_ERR with cycle %0d, width %0d, shift %0d", cycles[i], widths[i],
                              shift), data[9], sync_model.cfg_err);
+      tried++;
+      if (data[9] === 1'b1) refused++;
       sync_stop();
     end
+    chk.note($sformatf("cycle %0d, width %0d: %0d of %0d shifts refused", cycles[i], widths[i],
+                       refused, tried));
+
+    // Check that the sweep crosses the margin where SYNC1 is built
+    if (SYNC1_EN) chk.check(refused != 0 && refused != tried, "sweep crosses the SYNC1 margin");
   end
   clk_rst.clocks(100);
   sync_finish("shift sweep");
@@ -1291,7 +1349,7 @@ task automatic sync_random();
       with_sync1 = $urandom_range(0, 1);
       cycle = $urandom_range(9000, 1200);
       width = $urandom_range(cycle / 3, 8);
-      shift = $urandom_range(cycle - width - 256, 0);
+      shift = $urandom_range(cycle - width - 352, 0);
       div = $urandom_range(3, 1);
       start = sync_start_ahead(800, 12000);
       if (sync_model.running[0] || sync_model.running[1]) sync_stop();

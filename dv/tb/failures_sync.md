@@ -20,6 +20,7 @@ build parameters where a case says so.
   minimal builds (minimal reads `SYNC1_NEXT` as zero, as it must).
 - Test: `sync_reset`, every seed. The host tests report the same registers
   from a random start state.
+- Status: resolved. `sync_reset` passes on both builds on the current tree.
 
 Everything else that `sync_reset` checks passes: both outputs drop in the first
 reset clock, no edge follows the reset, the other SYNC registers return to
@@ -33,17 +34,37 @@ first clock after reset take effect.
   (2,485, 236) and (40,000, 8) and shifts from 40 ns below to 2 ns above
   cycle - width - 256.
 - Expected: the activation is accepted whenever the cycle is at least
-  width + shift + 256 ns. Section SYNC generator, Refused configurations,
-  refuses only a cycle "below w + shift + 256 ns".
+  width + shift + 256 ns, as the draft of section SYNC generator, Refused
+  configurations, read when the model was written.
 - Seen: CFG_ERR is set, and neither output runs, whenever the cycle is below
   width + shift + 298 ns (for example cycle 5,000, width 100, shift 4,604 is
-  refused and shift 4,602 accepted). The SYNC0-only rule (cycle at least
-  width + 256) agrees with the model. An earlier revision of the RTL accepted
-  shift 4,644 with cycle 5,000 and width 100.
-- Tests: `sync_refuse_sweep` and `sync_refuse` (case "SYNC1 shift at the
-  guard"), every seed, and `sync_random` when it draws such a shift (default
-  seed 1: cycle 2,485, width 236, shift 1,965, so the first pulse of that
-  activation is missing).
+  refused and shift 4,602 accepted).
+- Status: resolved by the specification. Section Refused configurations now
+  refuses a SYNC1 configuration in cyclic or acknowledged mode whose cycle is
+  below w + shift + 352 ns, and the model follows it. `sync_refuse_sweep` now
+  sweeps each pair from 40 ns below to 60 ns above cycle - width - 352 and
+  finds CFG_ERR set exactly where the model sets it (30 of 51 shifts refused
+  per pair, including every shift that the RTL accepted before). `sync_refuse`
+  checks both sides of the margin in cyclic and acknowledged mode and the
+  earlier accepted shift of 4,602 ns.
+
+## S-3 SYNC0_WIDTH keeps 24 bits when the testbench runs in Verilator
+
+- Stimulus: default build, `sync_cyclic` seed 1, final part. `SYNC0_WIDTH` is
+  written with 0xFFFC_0010 and read back, then SYNC0 is activated in cyclic
+  mode with a cycle of 1,000 ns.
+- Expected: the read returns 0x10, because the field is [17:0]
+  (section SYNC generator, Registers), and SYNC0 runs with 16 ns pulses.
+- Seen with the simulator: as expected, on both builds.
+- Seen with Verilator 5.052 (`--binary --timing --assert`, same RTL and
+  testbench): the read returns 0x00FC_0010, so bits 23 to 0 are kept. The
+  activation is then refused with CFG_ERR (the cycle is below the stored
+  width plus 256 ns) and no pulse follows, 17 failed checks in all.
+- The two runs differ on the same source, so one of the tools reads a
+  construct on the width register's path differently. The RTL has not been
+  opened here. Every other SYNC test passes in Verilator with seed 1 on the
+  default build.
+- Test: `sync_cyclic`, every seed, in Verilator only.
 
 ## Points the specification leaves open
 
@@ -65,12 +86,18 @@ at such a point fails the test, so none of them is silently assumed.
 - A step that lands while an edge sits in the placement stage, or in the clock
   after a compare hit. Section Steps says the edge is dropped, but not which
   target is then pending when the dropped edge was a rise.
-- A step that lands while the activation check is in flight sets START_LATE,
-  and one that lands after it sets LATE0. Which of the two applies depends on
-  the sequencer's load, which is not visible at the ports.
-- SYNC1 enabled alone while SYNC0 runs starts at "the next SYNC0 target whose
-  number is a multiple of N". Whether a target that has been computed but not
-  reached counts as next is not stated.
+- A step that lands while the activation check is in flight sets START_LATE
+  (section Requests that meet), and one that lands after it sets LATE0. The
+  model sets LATE0 only, so the tests step no earlier than about 3 us after an
+  activation. Near the end of the check the outcome depends on the
+  sequencer's load, which is not visible at the ports.
+- In single-shot mode SYNC0 "stops when its falling edge is scheduled". It is
+  not stated whether that is the clock after the rising hit, when the fall is
+  armed, or the falling hit, so ACT0 and status bit 0 during the pulse, and a
+  new activation inside it, are left unchecked. The model stops SYNC0 at the
+  falling hit, so a deactivation inside the pulse drops the output at once.
+  The directed tests read status only after the pulse, but `sync_random` can
+  deactivate inside a single-shot pulse, and no run has disagreed.
 - An update that applies at a SYNC0 target which is also a SYNC1 base: the
   shift and width of that SYNC1 pulse (old or new) are not stated.
 - An activation of SYNC0 while SYNC1 still runs from a single-shot
@@ -85,8 +112,27 @@ at such a point fails the test, so none of them is silently assumed.
 - The fine code of the falling edge when an output is deactivated. An
   acknowledge written in a mode other than acknowledged is taken as ignored,
   which the RTL agrees with in `sync_refuse`.
+- An update that is pending when SYNC0 is deactivated or activated again.
+  Section Update clears the pending flag only at a SYNC0 target. The model
+  clears it at a deactivation and at an activation, an exception to the rule
+  above because the specification does not make this decision. It has not
+  been checked whether any current test reads `SYNC_STATUS` in that state, and
+  none failed on it.
 - A request whose d is taken within about 80 ns of the guard boundary: d is
   the time at which the request is raised, and that clock is internal.
+
+## Checks added for the final specification
+
+- ACT1 written while SYNC0 runs alone is ignored, and a write with ACT0 set
+  and ACT1 clear in a SYNC1 pulse stops SYNC1 alone (`sync1_shift`).
+- `SYNC0_WIDTH` keeps bits 17 to 0 of a write, and the pulse has that width
+  (`sync_cyclic`).
+- A width of 0 is accepted in acknowledged mode (`sync_refuse`).
+- A SYNC1 base that is still waiting when the next one arrives is replaced by
+  it in the model. The refusal rule keeps this from happening in the current
+  tests, so it is not exercised.
+
+All of these agree with the RTL on the current tree.
 
 ## Coverage limits of the current runs
 
