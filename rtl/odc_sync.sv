@@ -236,10 +236,13 @@ module odc_sync
           shift_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
         end
       end
-      for (int b = 0; b < 3; b++) begin
+      for (int b = 0; b < 2; b++) begin
         if (wr_cycle_grp && i_reg_req.wstrb[4+b]) begin
           width_r[8*b+:8] <= i_reg_req.wdata[32+8*b+:8];
         end
+      end
+      if (wr_cycle_grp && i_reg_req.wstrb[6]) begin
+        width_r[WIDTH_W-1:16] <= i_reg_req.wdata[48+:WIDTH_W-16];
       end
       for (int b = 0; b < 2; b++) begin
         if (wr_shift_grp && i_reg_req.wstrb[4+b]) begin
