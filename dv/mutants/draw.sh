@@ -66,6 +66,7 @@ half=$((count / 2))
 for class in control data; do
   want=$half
   [ "$class" = data ] && want=$((count - half))
+  [ "$want" -gt 0 ] || continue
   got=0
   while IFS=$'\t' read -r file line text; do
     [ "$(classify "$text")" = "$class" ] || continue

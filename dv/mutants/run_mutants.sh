@@ -20,10 +20,15 @@ run_mutant() {
   rm -rf "$tree" && mkdir -p "$tree"
   cp -r "$root/rtl" "$root/dv" "$tree/"
 
-  # Apply the fault to the copy
+  # Apply the fault to the copy, following the drawn text if edits above it moved it
   if [ "$(sed -n "${line}p" "$tree/$file")" != "$old" ]; then
-    echo "GONE     $id $file:$line no longer holds the drawn text"
-    return
+    local found
+    found=$(OLD="$old" awk '$0 == ENVIRON["OLD"] { print NR }' "$tree/$file")
+    if [ -z "$found" ] || [ "$(wc -l <<< "$found")" -ne 1 ]; then
+      echo "GONE     $id $file:$line no longer holds the drawn text once"
+      return
+    fi
+    line=$found
   fi
   NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$tree/$file" > "$tree/mutant.sv"
   mv "$tree/mutant.sv" "$tree/$file"
