@@ -65,6 +65,10 @@ first clock after reset take effect.
   opened here. Every other SYNC test passes in Verilator with seed 1 on the
   default build.
 - Test: `sync_cyclic`, every seed, in Verilator only.
+- Status: fixed in the RTL. The top byte of the width field was written with
+  an 8-bit part-select reaching past the 18-bit register, which the two tools
+  treated differently. It is now written with the field's own width. The
+  Verilator run was not repeated.
 
 ## Points the specification leaves open
 
