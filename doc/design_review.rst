@@ -1,12 +1,12 @@
 Otley-DC design review
 ======================
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. They worked concrete cases through the plan and reported only faults
-that they could show with a failing case. A second review of the plan added
-DR-10 to DR-15. Each fault was fixed in the plan before the RTL was written,
-and the table gives the test or run that now covers it. A row whose test does
-not exist yet says so.
+The architecture was reviewed before any design work. Concrete cases were
+worked through the plan step by step, and only faults that could be shown with
+a failing case were kept. A second review of the plan added DR-10 to DR-15.
+Each fault was fixed in the plan before the RTL was written, and the table
+gives the test or run that now covers it. A row whose test does not exist yet
+says so.
 
 .. list-table::
    :header-rows: 1

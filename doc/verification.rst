@@ -2,8 +2,8 @@ Otley-DC verification
 =====================
 
 The block is verified against one transaction-level reference model in
-SystemVerilog (``dv/model``), written from the interface specification by
-engineers who did not read the RTL. Where the model and the RTL disagreed, the
+SystemVerilog (``dv/model``), written from the interface specification alone,
+without reference to the RTL. Where the model and the RTL disagreed, the
 specification decided which one was fixed. The cases and their outcome are
 kept in ``dv/tb/failures_host.md``, ``failures_frame.md`` and
 ``failures_sync.md``.
