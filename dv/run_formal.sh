@@ -19,7 +19,7 @@ prove_one() {
     > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$log"; then
-    echo "PASS   $name ($(grep -o 'Elapsed clock time[^(]*' "$log" | tail -n 1))"
+    echo "PASS   $name ($(grep -oE 'Elapsed clock time.*\([0-9]+\)' "$log" | tail -n 1))"
   else
     echo "FAIL   $name (exit $rc, see $log)"
   fi
