@@ -137,7 +137,8 @@ OVERRUN:
 A datagram arm while a measurement of an earlier frame is still converting is
 ignored and sets the sticky bit ARM_LOST. A datagram arm before the first port-0
 start of frame after reset has no frame and is ignored without a status bit. A
-datagram arm cancels a pending host arm. A host arm that is pending when a
+datagram arm that starts a measurement cancels a pending host arm, and a
+datagram arm that is ignored leaves it pending. A host arm that is pending when a
 port-0 start of frame arrives while conversions of the previous measurement
 still run stays pending until the next port-0 start of frame.
 
