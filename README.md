@@ -60,6 +60,10 @@ The test command is `make ci`, and `.ci/run` calls it. The tools and their versi
 
 ## Measured results
 
+`make ci` on a clean clone (8 cores, 12 minutes): lint clean on both builds, 171 of 171 test-list entries pass
+(`make test`), 7 of 7 proof tasks and the placement check pass (`make formal`), and of the 30 mutants 28 are
+killed and 2 are waived as equivalent (`make mutants`).
+
 Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth`. The flat run gives
 the totals. "Worst slack" is the synthesis report's figure with ideal clocks and wires by fan-out before
 repair, and "estimate" is the tool's own slack with its estimate of the layout.
@@ -111,3 +115,6 @@ runs with the trim at zero and measured consecutive periods within one fine step
 - `DG_STATUS` bits NOT_READY, OVERRUN and ARM_LOST are only reached in the unit testbenches, because the
   top-level stimulus keeps the byte-interface rules.
 - Line and branch coverage (`make coverage`) and the layout flow (`make pnr`) are not set up yet.
+- Points that the specification leaves open (for example whether LATE1 is set when a step makes both SYNC
+  targets late) are listed at the end of `dv/tb/failures_host.md`, `failures_frame.md` and `failures_sync.md`.
+  The tests avoid them.
