@@ -226,4 +226,14 @@ module odc_top
   // Step event
   assign irq_event[IRQ_STEP] = time_step;
 
+`ifndef SYNTHESIS
+  // Register map has one owner per address
+  logic [NUM_SLAVES-1:0] sva_hits;
+  for (genvar slave = 0; slave < NUM_SLAVES; slave++) begin : g_sva_hits
+    assign sva_hits[slave] = reg_rsp[slave].hit;
+  end
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sva_hits));
+`endif
+
 endmodule
