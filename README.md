@@ -15,7 +15,7 @@ delay codes. It is written in SystemVerilog and targets ASAP7.
                      |  jobs / results      |                   +--^-------^---+
               +------v----------------------v--+                   |       |
               | arithmetic sequencer           |                   |       | register path
-              | (one 40-bit adder, comparator) |                   |       |
+              | (one 40-bit adder, range flags)|                   |       |
               +------^-----------------^-------+            +------+--+  +-+-----------+
                      |                 |  offset step       | time    |  | SYNC        |--> o_sync0/1
                      |                 +------------------->| base    |->| generator   |    + fine codes
@@ -36,14 +36,16 @@ delay codes. It is written in SystemVerilog and targets ASAP7.
 | Drift servo, lock and holdover monitor | not built |
 | LATCH unit | not built |
 
-Every feature is removable by parameter (`NUM_PORTS`, `SYNC1_EN`, `NUM_LATCH`, `FINE_EN`, `HOLDOVER_EN`,
+The removable features have their parameters (`NUM_PORTS`, `SYNC1_EN`, `NUM_LATCH`, `FINE_EN`, `HOLDOVER_EN`,
 `LOOP_DIFF_EN`). The default build has them all and the minimal build has one port and none of the rest.
-`rtl/odc_default.f` and `rtl/odc_minimal.f` select the two builds.
+`rtl/odc_default.f` and `rtl/odc_minimal.f` select the two builds. Until the monitor and the LATCH unit exist,
+`HOLDOVER_EN` and `NUM_LATCH` only change the ID register.
 
 ## Using it
 
 The specification is `doc/interface.rst`. It gives the ports, the register map, the timing of every
-interface and the outcome wherever two requests meet. The design review table is `doc/design_review.rst`.
+interface and the outcome wherever two requests meet. The design review table is `doc/design_review.rst`, and
+`doc/verification.rst` describes the testbench, the proofs and the mutants.
 
 | Command | What it runs |
 |---|---|
