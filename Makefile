@@ -3,7 +3,7 @@
 include tools/tools.mk
 
 BUILD_DIR ?= build
-BUILDS := default minimal
+BUILDS := default minimal $(patsubst rtl/odc_%.f,%,$(wildcard rtl/odc_no_*.f))
 JOBS ?= $(shell nproc)
 
 .PHONY: all ci lint test elab formal mutants synth clean
@@ -37,7 +37,7 @@ formal:
 mutants:
 	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/mutants dv/mutants/run_mutants.sh dv/mutants/mutants.tsv
 
-synth: $(addprefix synth-,$(BUILDS))
+synth: synth-default synth-minimal
 
 synth-%:
 	@mkdir -p $(BUILD_DIR)/synth/$*

@@ -2,7 +2,7 @@
 # Otley-DC test runner
 #
 # Each line of the list: name file-list top build seed random-start expect [plusargs...]
-#   build        default, minimal or unit (unit passes no build parameters)
+#   build        unit (no build parameters) or a build whose parameters are the -G lines of rtl/odc_<build>.f
 #   random-start "-" or MODULE:N to start MODULE from random state N
 #   expect       pass, or known for a listed known issue that must not fail the run
 # A test passes when the simulator exits 0 and the log ends with "N passed, 0 failed", N > 0.
@@ -13,13 +13,14 @@ jobs=${JOBS:-2}
 : "${SIM:?SIM must name the simulator command}"
 mkdir -p "$build_dir"
 
-minimal_params="-GNUM_PORTS=1 -GSYNC1_EN=0 -GNUM_LATCH=0 -GFINE_EN=0 -GHOLDOVER_EN=0 -GLOOP_DIFF_EN=0"
-
 run_one() {
   local name=$1 flist=$2 top=$3 build=$4 seed=$5 start=$6 expect=$7
   shift 7
   local log="$build_dir/$name.log" params="" init=""
-  [ "$build" = minimal ] && params=$minimal_params
+  if [ "$build" != unit ]; then
+    [ -f "rtl/odc_$build.f" ] || { printf '%-6s %-5s %-34s %s\n' FAIL "$expect" "$name" "no file list for build $build"; return; }
+    params=$(grep -E '^-G' "rtl/odc_$build.f" | tr '\n' ' ')
+  fi
   if [ "$start" != "-" ]; then
     init=${SIM_RANDINIT//\{SEED\}/${start#*:}}
     init=${init//\{MODULE\}/${start%%:*}}
@@ -38,7 +39,7 @@ run_one() {
   printf '%-6s %-5s %-34s %s\n' "$verdict" "$expect" "$name" "${closing:-no closing line (exit $rc)}"
 }
 export -f run_one
-export build_dir minimal_params
+export build_dir
 
 echo "Running tests from $list with $jobs jobs"
 grep -vE '^\s*(#|$)' "$list" \

@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GFINE_EN=0

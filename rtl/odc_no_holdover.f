@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GHOLDOVER_EN=0

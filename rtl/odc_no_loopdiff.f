@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GLOOP_DIFF_EN=0

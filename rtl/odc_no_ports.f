@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GNUM_PORTS=1

@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GSYNC1_EN=0
