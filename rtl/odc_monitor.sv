@@ -1,0 +1,512 @@
+// Otley-DC lock and holdover monitor
+
+module odc_monitor
+  import odc_pkg::*;
+#(
+    parameter bit HOLDOVER_EN = 1'b1
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  reg_req_t           i_reg_req,
+    output reg_rsp_t           o_reg_rsp,
+    input  ctrl_t              i_ctrl,
+    input  logic               i_step,
+    input  logic               i_tdiff_valid,
+    input  logic        [31:0] i_tdiff,
+    output servo_cmd_t         o_servo_cmd,
+    input  servo_stat_t        i_servo_stat,
+    output logic               o_irq_lock,
+    output logic               o_irq_phase_alarm,
+    output logic               o_irq_freq_alarm,
+    output logic               o_irq_ref_lost
+);
+
+  localparam int WORD_W = 32;
+  localparam int DIFF_W = 32;
+  localparam int LOCK_W = 16;
+  localparam int TIMER_W = 24;
+  localparam int GROUP_W = 9;
+
+  localparam logic [SERVO_W-1:0] CLAMP_MAX = SERVO_W'(TRIM_CLAMP_MAX);
+  localparam logic [TIMER_W-1:0] INTERVAL_MIN = TIMER_W'(FREERUN_MIN);
+
+  // Reset values
+  localparam logic [WORD_W-1:0] GAIN_RESET = 32'h0208_0409;
+  localparam logic [SERVO_W-1:0] SLEW_ACQ_RESET = SERVO_W'(161_000);
+  localparam logic [SERVO_W-1:0] SLEW_TRACK_RESET = SERVO_W'(8_000);
+  localparam logic [LOCK_W-1:0] LOCK_THRESH_RESET = LOCK_W'(512);
+  localparam logic [TIMER_W-1:0] UNLOCK_THRESH_RESET = TIMER_W'(25_600);
+  localparam logic [LOCK_W-1:0] LOCK_COUNT_RESET = LOCK_W'(16);
+  localparam logic [TIMER_W-1:0] REF_TIMEOUT_RESET = TIMER_W'(32'h0010_0000);
+  localparam logic [TIMER_W-1:0] INTERVAL_RESET = TIMER_W'(16_667);
+
+  // Register groups
+  localparam logic [GROUP_W-1:0] GRP_STATUS = REG_SERVO_STATUS[11:3];
+  localparam logic [GROUP_W-1:0] GRP_GAIN = REG_SERVO_GAIN[11:3];
+  localparam logic [GROUP_W-1:0] GRP_SLEW = REG_SLEW_ACQ[11:3];
+  localparam logic [GROUP_W-1:0] GRP_THRESH = REG_LOCK_THRESH[11:3];
+  localparam logic [GROUP_W-1:0] GRP_COUNT = REG_LOCK_COUNT[11:3];
+  localparam logic [GROUP_W-1:0] GRP_INTERVAL = REG_FREERUN_INTERVAL[11:3];
+  localparam logic [GROUP_W-1:0] GRP_FREQ = REG_FREQ_ALARM[11:3];
+
+  // SERVO_STATUS bits
+  localparam int ST_PHASE = 4;
+  localparam int ST_FREQ = 5;
+  localparam int ST_REF_LOST = 6;
+  localparam int ST_DROPPED = 7;
+
+  typedef enum logic [1:0] {
+    FREE_RUN = 2'd0,
+    ACQUIRE  = 2'd1,
+    TRACK    = 2'd2,
+    HOLDOVER = 2'd3
+  } state_e;
+
+  // Shift counts of SERVO_GAIN, one per byte
+  localparam int GAINS = 4;
+
+  typedef enum logic [1:0] {
+    GAIN_ACQ_P,
+    GAIN_ACQ_I,
+    GAIN_TRACK_P,
+    GAIN_TRACK_I
+  } gain_e;
+
+  // Registers
+  logic signed [ SERVO_W-1:0] host_trim_r;
+  logic        [  GAIN_W-1:0] gain_r             [GAINS];
+  logic        [ SERVO_W-1:0] clamp_r;
+  logic        [ SERVO_W-1:0] slew_acq_r;
+  logic        [ SERVO_W-1:0] slew_track_r;
+  logic        [  LOCK_W-1:0] lock_thresh_r;
+  logic        [ TIMER_W-1:0] unlock_thresh_r;
+  logic        [  LOCK_W-1:0] lock_count_r;
+  logic        [ TIMER_W-1:0] ref_timeout_r;
+  logic        [ TIMER_W-1:0] interval_r;
+  logic        [  DIFF_W-1:0] phase_alarm_r;
+  logic        [ SERVO_W-1:0] freq_alarm_r;
+
+  // Register path
+  logic        [ GROUP_W-1:0] group;
+  logic                       host_write;
+  logic        [  WORD_W-1:0] write_low;
+  logic        [  WORD_W-1:0] write_high;
+  logic        [  WORD_W-1:0] mask_low;
+  logic        [  WORD_W-1:0] mask_high;
+  logic        [  WORD_W-1:0] status_rdata;
+  logic        [2*WORD_W-1:0] reg_rdata;
+  logic                       reg_hit;
+  logic        [  WORD_W-1:0] status_clear;
+
+  // Difference, registered with its magnitude
+  logic                       diff_valid_r;
+  logic        [  DIFF_W-1:0] diff_r;
+  logic                       diff_keep;
+  logic        [  DIFF_W-1:0] diff_abs_r;
+  logic        [  DIFF_W-1:0] diff_abs;
+
+  // Monitor state
+  state_e                     state_r;
+  state_e                     state_nxt;
+  logic        [  LOCK_W-1:0] next_count_r;
+  logic        [  LOCK_W-1:0] next_count_nxt;
+  logic        [ TIMER_W-1:0] clocks_r;
+  logic        [ TIMER_W-1:0] clocks_nxt;
+  logic                       preset_pending_r;
+  logic                       preset_pending_nxt;
+  logic                       phase_r;
+  logic                       freq_r;
+  logic                       ref_lost_r;
+  logic                       dropped_r;
+
+  // Decision
+  logic                       ctrl_off;
+  logic                       busy;
+  logic                       within_lock;
+  logic                       beyond_unlock;
+  logic                       phase_over;
+  logic                       freq_over;
+  logic                       lock_reached;
+  logic                       timer_expired;
+  logic                       move_due;
+  logic                       rule_step;
+  logic                       step_q_r;
+  logic                       stale;
+  logic                       rule_diff;
+  logic                       rule_lost;
+  logic                       do_update;
+  logic                       do_move;
+  logic                       flush;
+  logic                       dropped;
+  logic                       enter_free;
+  logic        [ SERVO_W-1:0] clamp_in_force;
+  logic        [ TIMER_W-1:0] ref_reload;
+  logic        [ TIMER_W-1:0] interval_reload;
+  servo_cmd_t                 cmd_r;
+  servo_cmd_t                 cmd_nxt;
+  logic                       irq_lock_r;
+  logic                       irq_phase_r;
+  logic                       irq_freq_r;
+  logic                       irq_ref_lost_r;
+
+  // Decode host writes by byte lane
+  assign group = i_reg_req.addr[11:3];
+  assign host_write = i_reg_req.wr & ~i_reg_req.dg;
+  assign write_low = i_reg_req.wdata[WORD_W-1:0];
+  assign write_high = i_reg_req.wdata[2*WORD_W-1:WORD_W];
+
+  for (genvar b = 0; b < WORD_W / 8; b++) begin : g_masks
+    assign mask_low[8*b+:8]  = {8{i_reg_req.wstrb[b]}};
+    assign mask_high[8*b+:8] = {8{i_reg_req.wstrb[WORD_W/8+b]}};
+  end
+
+  function automatic logic [WORD_W-1:0] merge(
+      input logic [WORD_W-1:0] old, input logic [WORD_W-1:0] data, input logic [WORD_W-1:0] mask);
+    merge = (old & ~mask) | (data & mask);
+  endfunction
+
+  // Write the configuration registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_trim_r <= '0;
+      for (int g = 0; g < GAINS; g++) begin
+        gain_r[g] <= GAIN_RESET[8*g+:GAIN_W];
+      end
+      clamp_r         <= CLAMP_MAX;
+      slew_acq_r      <= SLEW_ACQ_RESET;
+      slew_track_r    <= SLEW_TRACK_RESET;
+      lock_thresh_r   <= LOCK_THRESH_RESET;
+      unlock_thresh_r <= UNLOCK_THRESH_RESET;
+      lock_count_r    <= LOCK_COUNT_RESET;
+      ref_timeout_r   <= REF_TIMEOUT_RESET;
+      interval_r      <= INTERVAL_RESET;
+      phase_alarm_r   <= '1;
+      freq_alarm_r    <= CLAMP_MAX;
+    end else if (host_write) begin
+      case (group)
+        GRP_STATUS: begin
+          host_trim_r <= SERVO_W'(merge(WORD_W'(host_trim_r), write_high, mask_high));
+        end
+        GRP_GAIN: begin
+          for (int g = 0; g < GAINS; g++) begin
+            if (i_reg_req.wstrb[g]) begin
+              gain_r[g] <= write_low[8*g+:GAIN_W];
+            end
+          end
+          clamp_r <= SERVO_W'(merge(WORD_W'(clamp_r), write_high, mask_high));
+        end
+        GRP_SLEW: begin
+          slew_acq_r   <= SERVO_W'(merge(WORD_W'(slew_acq_r), write_low, mask_low));
+          slew_track_r <= SERVO_W'(merge(WORD_W'(slew_track_r), write_high, mask_high));
+        end
+        GRP_THRESH: begin
+          lock_thresh_r   <= LOCK_W'(merge(WORD_W'(lock_thresh_r), write_low, mask_low));
+          unlock_thresh_r <= TIMER_W'(merge(WORD_W'(unlock_thresh_r), write_high, mask_high));
+        end
+        GRP_COUNT: begin
+          lock_count_r  <= LOCK_W'(merge(WORD_W'(lock_count_r), write_low, mask_low));
+          ref_timeout_r <= TIMER_W'(merge(WORD_W'(ref_timeout_r), write_high, mask_high));
+        end
+        GRP_INTERVAL: begin
+          interval_r    <= TIMER_W'(merge(WORD_W'(interval_r), write_low, mask_low));
+          phase_alarm_r <= merge(phase_alarm_r, write_high, mask_high);
+        end
+        GRP_FREQ: begin
+          freq_alarm_r <= SERVO_W'(merge(WORD_W'(freq_alarm_r), write_low, mask_low));
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Clear sticky bits, write one to clear
+  assign status_clear = (host_write && group == GRP_STATUS) ? (write_low & mask_low) : '0;
+
+  // Answer reads for the 8-byte group
+  always_comb begin
+    status_rdata = '0;
+    status_rdata[1:0] = state_r;
+    status_rdata[ST_PHASE] = phase_r;
+    status_rdata[ST_FREQ] = freq_r;
+    status_rdata[ST_REF_LOST] = ref_lost_r;
+    status_rdata[ST_DROPPED] = dropped_r;
+  end
+
+  always_comb begin
+    reg_hit   = 1'b1;
+    reg_rdata = '0;
+    case (group)
+      GRP_STATUS: reg_rdata = {WORD_W'(host_trim_r), status_rdata};
+      GRP_GAIN: begin
+        reg_rdata[2*WORD_W-1:WORD_W] = WORD_W'(clamp_r);
+        for (int g = 0; g < GAINS; g++) begin
+          reg_rdata[8*g+:GAIN_W] = gain_r[g];
+        end
+      end
+      GRP_SLEW: reg_rdata = {WORD_W'(slew_track_r), WORD_W'(slew_acq_r)};
+      GRP_THRESH: reg_rdata = {WORD_W'(unlock_thresh_r), WORD_W'(lock_thresh_r)};
+      GRP_COUNT: reg_rdata = {WORD_W'(ref_timeout_r), WORD_W'(lock_count_r)};
+      GRP_INTERVAL: reg_rdata = {phase_alarm_r, WORD_W'(interval_r)};
+      GRP_FREQ: begin
+        reg_hit   = ~i_reg_req.addr[2];
+        reg_rdata = {{WORD_W{1'b0}}, WORD_W'(freq_alarm_r)};
+      end
+      default: reg_hit = 1'b0;
+    endcase
+  end
+
+  assign o_reg_rsp.hit = reg_hit;
+  assign o_reg_rsp.rdata = reg_rdata;
+
+  // Register the difference with its magnitude
+  // The servo reads the difference from here in the two clocks after its
+  // decision, so a later difference is not stored then. It is dropped anyway.
+  assign diff_abs = i_tdiff[DIFF_W-1] ? -i_tdiff : i_tdiff;
+  assign diff_keep = rule_diff | (cmd_r.valid & ~cmd_r.move & ~flush);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diff_valid_r <= 1'b0;
+      step_q_r     <= 1'b0;
+    end else begin
+      diff_valid_r <= i_tdiff_valid;
+      step_q_r     <= i_step;
+    end
+    if (i_tdiff_valid) begin
+      diff_abs_r <= diff_abs;
+    end
+    if (i_tdiff_valid && !diff_keep) begin
+      diff_r <= i_tdiff;
+    end
+  end
+
+  // Compare the magnitudes with their limits
+  assign within_lock = (diff_abs_r[DIFF_W-1:LOCK_W] == '0) && (diff_abs_r[LOCK_W-1:0] < lock_thresh_r);
+  assign beyond_unlock = (diff_abs_r[DIFF_W-1:TIMER_W] != '0)
+      || (diff_abs_r[TIMER_W-1:0] > unlock_thresh_r);
+  assign phase_over = diff_abs_r > phase_alarm_r;
+  assign freq_over = i_servo_stat.trim_abs > freq_alarm_r;
+  assign lock_reached = next_count_r >= lock_count_r;
+
+  // Clamp and reload values in force
+  assign clamp_in_force = (clamp_r > CLAMP_MAX) ? CLAMP_MAX : clamp_r;
+  assign ref_reload = (ref_timeout_r == '0) ? TIMER_W'(1) : ref_timeout_r;
+  assign interval_reload = (interval_r[TIMER_W-1:3] == '0) ? INTERVAL_MIN : interval_r;
+
+  // Pick the rule of this decision clock
+  assign ctrl_off = ~i_ctrl.servo_en | i_ctrl.reference;
+  assign busy = i_servo_stat.busy;
+  assign timer_expired = (clocks_r[TIMER_W-1:1] == '0);
+  assign move_due = timer_expired;
+
+  assign rule_step = ~ctrl_off & i_step;
+  // A difference that met a step in its own clock or in the next was computed before it
+  assign stale = i_step | step_q_r;
+  assign rule_diff = ~ctrl_off & ~stale & diff_valid_r & ~busy;
+  assign rule_lost = ~ctrl_off & ~i_step & ~rule_diff & timer_expired
+      & ((state_r == ACQUIRE) | (state_r == TRACK));
+
+  // Step the state
+  always_comb begin
+    state_nxt          = state_r;
+    next_count_nxt     = next_count_r;
+    preset_pending_nxt = preset_pending_r;
+    if (ctrl_off) begin
+      state_nxt = FREE_RUN;
+    end else if (rule_step) begin
+      state_nxt      = ACQUIRE;
+      next_count_nxt = LOCK_W'(1);
+      if ((state_r == FREE_RUN) || (state_r == HOLDOVER)) begin
+        preset_pending_nxt = 1'b1;
+      end
+    end else if (rule_diff) begin
+      preset_pending_nxt = 1'b0;
+      next_count_nxt     = LOCK_W'(1);
+      case (state_r)
+        ACQUIRE: begin
+          if (within_lock && lock_reached) begin
+            state_nxt = TRACK;
+          end else if (within_lock) begin
+            next_count_nxt = next_count_r + LOCK_W'(1);
+          end
+        end
+        TRACK: begin
+          if (beyond_unlock) begin
+            state_nxt = ACQUIRE;
+          end
+        end
+        default: state_nxt = ACQUIRE;
+      endcase
+    end else if (rule_lost) begin
+      state_nxt = HOLDOVER_EN ? HOLDOVER : FREE_RUN;
+    end
+  end
+
+  assign enter_free = (state_nxt == FREE_RUN) && (state_r != FREE_RUN);
+  assign flush = rule_step | (state_nxt != state_r);
+  assign dropped = (~ctrl_off & diff_valid_r & (stale | busy)) | (flush & busy);
+  assign do_update = rule_diff;
+  assign do_move = (state_r == FREE_RUN) && (state_nxt == FREE_RUN) && move_due;
+
+  // Count clocks toward a lost reference in acquire and track, and toward the
+  // next move in free-run. The two counts never run at once, so they share.
+  always_comb begin
+    clocks_nxt = clocks_r - TIMER_W'(1);
+    if (rule_step || rule_diff) begin
+      clocks_nxt = ref_reload;
+    end else if (enter_free || do_move) begin
+      clocks_nxt = interval_reload;
+    end
+  end
+
+  // Build the servo command, fields held between commands
+  always_comb begin
+    cmd_nxt       = cmd_r;
+    cmd_nxt.valid = do_update | do_move;
+    cmd_nxt.flush = flush;
+    if (do_update) begin
+      cmd_nxt.move   = 1'b0;
+      cmd_nxt.preset = preset_pending_r | (state_r == FREE_RUN) | (state_r == HOLDOVER);
+      cmd_nxt.clamp  = clamp_in_force;
+      if (state_nxt == TRACK) begin
+        cmd_nxt.gain_p = gain_r[GAIN_TRACK_P];
+        cmd_nxt.gain_i = gain_r[GAIN_TRACK_I];
+        cmd_nxt.slew   = slew_track_r;
+      end else begin
+        cmd_nxt.gain_p = gain_r[GAIN_ACQ_P];
+        cmd_nxt.gain_i = gain_r[GAIN_ACQ_I];
+        cmd_nxt.slew   = slew_acq_r;
+      end
+    end else if (do_move) begin
+      cmd_nxt.move      = 1'b1;
+      cmd_nxt.preset    = 1'b0;
+      cmd_nxt.clamp     = clamp_in_force;
+      cmd_nxt.slew      = slew_acq_r;
+      cmd_nxt.host_trim = host_trim_r;
+    end
+  end
+
+  // Update the control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r          <= FREE_RUN;
+      next_count_r     <= LOCK_W'(1);
+      clocks_r         <= INTERVAL_RESET;
+      preset_pending_r <= 1'b0;
+      phase_r          <= 1'b0;
+      freq_r           <= 1'b0;
+      ref_lost_r       <= 1'b0;
+      dropped_r        <= 1'b0;
+      cmd_r            <= '0;
+      irq_lock_r       <= 1'b0;
+      irq_phase_r      <= 1'b0;
+      irq_freq_r       <= 1'b0;
+      irq_ref_lost_r   <= 1'b0;
+    end else begin
+      state_r          <= state_nxt;
+      next_count_r     <= next_count_nxt;
+      clocks_r         <= clocks_nxt;
+      preset_pending_r <= preset_pending_nxt;
+      cmd_r            <= cmd_nxt;
+
+      // Set sticky bits ahead of a clear in the same clock
+      phase_r          <= (phase_r & ~status_clear[ST_PHASE]) | (do_update & phase_over);
+      freq_r           <= (freq_r & ~status_clear[ST_FREQ]) | (i_servo_stat.abs_valid & freq_over);
+      ref_lost_r       <= (ref_lost_r & ~status_clear[ST_REF_LOST]) | rule_lost;
+      dropped_r        <= (dropped_r & ~status_clear[ST_DROPPED]) | dropped;
+
+      // Raise one-clock events
+      irq_lock_r       <= (state_r == TRACK) != (state_nxt == TRACK);
+      irq_phase_r      <= do_update & phase_over;
+      irq_freq_r       <= i_servo_stat.abs_valid & freq_over;
+      irq_ref_lost_r   <= rule_lost;
+    end
+  end
+
+  always_comb begin
+    o_servo_cmd       = cmd_r;
+    o_servo_cmd.tdiff = diff_r;
+  end
+
+  assign o_irq_lock        = irq_lock_r;
+  assign o_irq_phase_alarm = irq_phase_r;
+  assign o_irq_freq_alarm  = irq_freq_r;
+  assign o_irq_ref_lost    = irq_ref_lost_r;
+
+  // Reads have no side effect and only the word of the FREQ_ALARM group is decoded
+  logic unused_inputs;
+  assign unused_inputs = ^{i_reg_req.rd, status_clear[WORD_W-1:ST_DROPPED+1],
+                           status_clear[ST_PHASE-1:0]};
+
+`ifndef SYNTHESIS
+  // Holdover is reached only when built
+  if (!HOLDOVER_EN) begin : g_assert_no_holdover
+    a_no_holdover :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != HOLDOVER);
+  end
+
+  // Leave for free-run whenever the servo may not steer
+  a_ctrl_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ~i_ctrl.servo_en || i_ctrl.reference |=> state_r == FREE_RUN);
+
+  // A step leads to acquire on an enabled follower and never to holdover
+  a_step_acquire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_step && i_ctrl.servo_en && !i_ctrl.reference |=> state_r == ACQUIRE);
+
+  a_step_not_holdover :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> state_r != HOLDOVER);
+
+  // Track is entered only by a within_lock difference in acquire
+  a_lock_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != TRACK && state_nxt == TRACK |-> state_r == ACQUIRE && rule_diff && within_lock);
+
+  // Holdover is entered only when the reference is lost
+  a_holdover_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != HOLDOVER && state_nxt == HOLDOVER |-> rule_lost);
+
+  // Holdover and track are left only by the listed causes
+  a_holdover_exit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == HOLDOVER && state_nxt != HOLDOVER |-> ctrl_off || rule_step || rule_diff);
+
+  a_unlock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == TRACK && state_nxt == ACQUIRE |-> rule_step || (rule_diff && beyond_unlock));
+
+  // Free-run moves only in free-run, updates only toward acquire or track
+  a_move_in_free_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_move |-> state_r == FREE_RUN && !flush);
+
+  a_update_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_update |-> state_nxt == ACQUIRE || state_nxt == TRACK);
+
+  // A new command never overlaps a running difference update
+  a_update_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_update |-> !busy);
+
+  a_move_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    do_move |=> !do_move [* FREERUN_MIN - 1]);
+
+  // The clamp sent to the servo never exceeds the largest clamp
+  a_clamp_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_servo_cmd.clamp <= CLAMP_MAX);
+
+  // Lock and lost events follow their state changes
+  a_lock_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_lock |-> $past(
+      state_r == TRACK
+  ) != (state_r == TRACK));
+
+  a_lost_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq_ref_lost |-> ref_lost_r && (state_r == (HOLDOVER_EN ? HOLDOVER : FREE_RUN)));
+`endif
+
+endmodule

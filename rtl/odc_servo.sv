@@ -1,0 +1,292 @@
+// Otley-DC drift servo
+
+module odc_servo
+  import odc_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  servo_cmd_t               i_servo_cmd,
+    output servo_stat_t              o_servo_stat,
+    output logic signed [TRIM_W-1:0] o_trim
+);
+
+  localparam int WIDE_W = SERVO_W + 2;
+  localparam int EXT_W = 48;
+  localparam int EXT_FRAC_W = 16;
+  localparam int AMOUNT_W = 6;
+  localparam int STAGES = 6;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam wide_t CLAMP_LIMIT = wide_t'(TRIM_CLAMP_MAX);
+
+  // Windup flag, the side on which the last output was clamped
+  typedef enum logic [1:0] {
+    WIND_NONE = 2'b00,
+    WIND_HIGH = 2'b01,
+    WIND_LOW  = 2'b10
+  } windup_e;
+
+  // Stage valids, stage k holds the command of clock c + k - 1
+  logic        [   STAGES:2] stage_r;
+  logic        [   STAGES:2] stage_nxt;
+  logic                      flush;
+  logic                      commit;
+
+  // Working registers, reused from stage to stage
+  wide_t                     operand_r;
+  wide_t                     operand_nxt;
+  wide_t                     integral_r;
+  wide_t                     integral_nxt;
+  wide_t                     neg_clamp_r;
+  wide_t                     low_bound_r;
+  wide_t                     high_bound_r;
+  windup_e                   windup_base_r;
+  windup_e                   windup_new_r;
+  windup_e                   windup_new_nxt;
+
+  // Stored state
+  logic signed [SERVO_W-1:0] trim_r;
+  logic signed [SERVO_W-1:0] integ_r;
+  windup_e                   windup_r;
+  logic                      abs_go_r;
+  logic                      abs_valid_r;
+  logic        [SERVO_W-1:0] trim_abs_r;
+
+  // Datapath signals
+  logic signed [ GAIN_W-1:0] shift_count;
+  logic signed [SERVO_W-1:0] shifted;
+  wide_t                     clamp_wide;
+  wide_t                     slew_wide;
+  wide_t                     trim_wide;
+  wide_t                     integral_base;
+  logic                      hold;
+  wide_t                     trim_nxt;
+
+  // Shift e by a signed count and saturate to the stored width
+  function automatic logic signed [SERVO_W-1:0] shift_sat(input logic signed [31:0] value,
+                                                          input logic signed [GAIN_W-1:0] count);
+    logic signed [      EXT_W-1:0] extended;
+    logic signed [      EXT_W-1:0] moved;
+    logic        [   AMOUNT_W-1:0] amount;
+    logic        [EXT_W-SERVO_W:0] top;
+    extended = {value, {EXT_FRAC_W{1'b0}}};
+    amount   = AMOUNT_W'(EXT_FRAC_W) - AMOUNT_W'(count);
+    moved    = extended >>> amount;
+    top      = moved[EXT_W-1:SERVO_W-1];
+    if ((&top) || !(|top)) begin
+      shift_sat = moved[SERVO_W-1:0];
+    end else begin
+      shift_sat = {moved[EXT_W-1], {(SERVO_W - 1) {~moved[EXT_W-1]}}};
+    end
+  endfunction
+
+  // Limit a value to [low, high]
+  function automatic wide_t limit(input wide_t value, input wide_t low, input wide_t high);
+    if (value > high) begin
+      limit = high;
+    end else if (value < low) begin
+      limit = low;
+    end else begin
+      limit = value;
+    end
+  endfunction
+
+  assign flush = i_servo_cmd.flush;
+  assign commit = stage_r[STAGES] & ~flush;
+
+  assign clamp_wide = wide_t'({2'b00, i_servo_cmd.clamp});
+  assign slew_wide = wide_t'({2'b00, i_servo_cmd.slew});
+  assign trim_wide = wide_t'(trim_r);
+
+  // Share one shifter, integral count first
+  assign shift_count = i_servo_cmd.valid ? i_servo_cmd.gain_i : i_servo_cmd.gain_p;
+  assign shifted = shift_sat(i_servo_cmd.tdiff, shift_count);
+
+  // Start from the trim in force after free-run or holdover
+  assign integral_base = i_servo_cmd.preset ? -trim_wide : wide_t'(integ_r);
+
+  // Hold the integrator where it would push a clamped output further out
+  assign hold = ((windup_base_r == WIND_HIGH) && operand_r[WIDE_W-1])
+      || ((windup_base_r == WIND_LOW) && !operand_r[WIDE_W-1] && (operand_r != '0));
+
+  // Step the working registers, one carry chain per stage
+  always_comb begin
+    operand_nxt    = operand_r;
+    integral_nxt   = integral_r;
+    windup_new_nxt = windup_new_r;
+    if (i_servo_cmd.valid) begin
+      operand_nxt  = wide_t'(shifted);
+      integral_nxt = integral_base;
+    end else if (stage_r[2]) begin
+      operand_nxt  = wide_t'(shifted);
+      integral_nxt = integral_r + (hold ? '0 : operand_r);
+    end else if (stage_r[3]) begin
+      operand_nxt  = -operand_r;
+      integral_nxt = limit(integral_r, neg_clamp_r, clamp_wide);
+    end else if (stage_r[4]) begin
+      operand_nxt = i_servo_cmd.move ? wide_t'(i_servo_cmd.host_trim) : operand_r - integral_r;
+    end else if (stage_r[5]) begin
+      operand_nxt = limit(operand_r, neg_clamp_r, clamp_wide);
+      if (operand_r > clamp_wide) begin
+        windup_new_nxt = WIND_HIGH;
+      end else if (operand_r < neg_clamp_r) begin
+        windup_new_nxt = WIND_LOW;
+      end else begin
+        windup_new_nxt = WIND_NONE;
+      end
+    end
+  end
+
+  // Keep the new trim within the slew bounds around the trim in force
+  assign trim_nxt = limit(operand_r, low_bound_r, high_bound_r);
+
+  // Advance the stages, a flush discards all but a new command
+  always_comb begin
+    stage_nxt[2] = i_servo_cmd.valid;
+    for (int k = 3; k <= STAGES; k++) begin
+      stage_nxt[k] = stage_r[k-1] & ~flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r     <= '0;
+      trim_r      <= '0;
+      integ_r     <= '0;
+      windup_r    <= WIND_NONE;
+      abs_go_r    <= 1'b0;
+      abs_valid_r <= 1'b0;
+    end else begin
+      stage_r     <= stage_nxt;
+      abs_go_r    <= commit & ~i_servo_cmd.move;
+      abs_valid_r <= abs_go_r;
+      if (commit) begin
+        trim_r <= trim_nxt[SERVO_W-1:0];
+      end
+      if (commit && !i_servo_cmd.move) begin
+        integ_r  <= integral_r[SERVO_W-1:0];
+        windup_r <= windup_new_r;
+      end
+    end
+  end
+
+  // Load the working registers, qualified by the stage valids
+  always_ff @(posedge i_clk) begin
+    operand_r    <= operand_nxt;
+    integral_r   <= integral_nxt;
+    windup_new_r <= windup_new_nxt;
+    if (i_servo_cmd.valid) begin
+      neg_clamp_r   <= -clamp_wide;
+      windup_base_r <= i_servo_cmd.preset ? WIND_NONE : windup_r;
+    end
+    if (stage_r[4]) begin
+      low_bound_r  <= trim_wide - slew_wide;
+      high_bound_r <= trim_wide + slew_wide;
+    end
+    if (abs_go_r) begin
+      trim_abs_r <= trim_r[SERVO_W-1] ? SERVO_W'(-trim_r) : trim_r;
+    end
+  end
+
+  assign o_trim = TRIM_W'(trim_r);
+  assign o_servo_stat.busy = (i_servo_cmd.valid & ~i_servo_cmd.move)
+      | (~flush & ~i_servo_cmd.move & (|stage_r[STAGES-1:2]));
+  assign o_servo_stat.abs_valid = abs_valid_r;
+  assign o_servo_stat.trim_abs = trim_abs_r;
+
+`ifndef SYNTHESIS
+  logic signed [SERVO_W-1:0] sva_clamp;
+  logic signed [SERVO_W-1:0] sva_slew;
+  wide_t                     sva_trim_abs;
+  wide_t                     sva_new_abs;
+  wide_t                     sva_integ_abs;
+
+  assign sva_clamp = i_servo_cmd.clamp;
+  assign sva_slew = i_servo_cmd.slew;
+  assign sva_trim_abs = trim_wide[WIDE_W-1] ? -trim_wide : trim_wide;
+  assign sva_new_abs = trim_nxt[WIDE_W-1] ? -trim_nxt : trim_nxt;
+  assign sva_integ_abs = integral_r[WIDE_W-1] ? -integral_r : integral_r;
+
+  // One command at a time, unless a flush discards the one in progress
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_servo_cmd.valid |-> flush || !(|stage_r));
+
+  a_clamp_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_servo_cmd.valid |-> i_servo_cmd.clamp <= SERVO_W'(TRIM_CLAMP_MAX));
+
+  // Fields stay put while their command reads them
+  a_fields_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|stage_r) && !flush |-> $stable(
+      {i_servo_cmd.move, i_servo_cmd.clamp, i_servo_cmd.slew, i_servo_cmd.host_trim}
+  ));
+
+  a_difference_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(
+      {i_servo_cmd.tdiff, i_servo_cmd.gain_p}
+  ));
+
+  // Every trim change stays within the slew limit
+  a_slew_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit |-> (trim_nxt - trim_wide <= slew_wide) && (trim_wide - trim_nxt <= slew_wide));
+
+  a_trim_only_on_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit |=> $stable(trim_r));
+
+  // The trim never leaves the largest clamp, nor a clamp it was inside
+  a_trim_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_trim_abs <= CLAMP_LIMIT);
+
+  a_trim_in_clamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit && sva_trim_abs <= clamp_wide |-> sva_new_abs <= clamp_wide);
+
+  // The integrator stays within the clamp of its update
+  a_integ_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit && !i_servo_cmd.move |-> sva_integ_abs <= clamp_wide);
+
+  a_integ_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wide_t'(integ_r) <= CLAMP_LIMIT) && (wide_t'(integ_r) >= -CLAMP_LIMIT));
+
+  // Anti-windup, the integrator never moves toward a clamped side
+  a_windup_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[2] && !flush && windup_base_r == WIND_HIGH |-> integral_nxt >= integral_r);
+
+  a_windup_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[2] && !flush && windup_base_r == WIND_LOW |-> integral_nxt <= integral_r);
+
+  // From rest, a lone positive difference never speeds the node up
+  logic sva_rest_r;
+  logic sva_lone_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_rest_r <= 1'b1;
+      sva_lone_r <= 1'b0;
+    end else if (i_servo_cmd.valid) begin
+      sva_rest_r <= 1'b0;
+      sva_lone_r <= sva_rest_r && !i_servo_cmd.move && (i_servo_cmd.tdiff > 0);
+    end else if (flush) begin
+      sva_lone_r <= 1'b0;
+    end
+  end
+
+  a_lone_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_lone_r |-> trim_r <= 0);
+
+  a_windup_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) windup_r != 2'b11);
+
+  logic unused_sva;
+  assign unused_sva = ^{sva_clamp, sva_slew};
+`endif
+
+endmodule
