@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GNUM_LATCH=1
