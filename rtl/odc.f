@@ -10,4 +10,7 @@ rtl/odc_dgram.sv
 rtl/odc_sync_place.sv
 rtl/odc_sync_chan.sv
 rtl/odc_sync.sv
+rtl/odc_servo.sv
+rtl/odc_monitor.sv
+rtl/odc_latch.sv
 rtl/odc_top.sv

@@ -173,6 +173,34 @@ package odc_pkg;
     logic servo_en;
   } ctrl_t;
 
+  // Servo widths and timing, in clocks from the difference
+  localparam int SERVO_W = 23;
+  localparam int GAIN_W = 5;
+  localparam int SERVO_LATENCY = 8;
+  localparam int SERVO_SPACING = 6;
+  localparam int FREERUN_MIN = 8;
+
+  // Servo update or free-run move, fields held until its trim is presented
+  typedef struct packed {
+    logic                      valid;
+    logic                      move;
+    logic                      preset;
+    logic                      flush;
+    logic signed [31:0]        tdiff;
+    logic signed [GAIN_W-1:0]  gain_p;
+    logic signed [GAIN_W-1:0]  gain_i;
+    logic [SERVO_W-1:0]        slew;
+    logic [SERVO_W-1:0]        clamp;
+    logic signed [SERVO_W-1:0] host_trim;
+  } servo_cmd_t;
+
+  // Servo state seen by the monitor
+  typedef struct packed {
+    logic               busy;
+    logic               abs_valid;
+    logic [SERVO_W-1:0] trim_abs;
+  } servo_stat_t;
+
   // Interrupt sources
   typedef enum logic [3:0] {
     IRQ_SYNC0,

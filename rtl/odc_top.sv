@@ -201,27 +201,59 @@ module odc_top
       .o_irq_overrun(irq_event[IRQ_SYNC_OVERRUN])
   );
 
-  // Drift servo and monitor are not built yet, so the trim stays zero
-  // Their registers stay mapped and read as zero.
-  assign trim = '0;
-  assign reg_rsp[SLV_SERVO].hit = ({reg_req.addr, 2'b00} >= REG_SERVO_STATUS)
-      && ({reg_req.addr, 2'b00} <= REG_FREQ_ALARM);
-  assign reg_rsp[SLV_SERVO].rdata = '0;
-  assign irq_event[IRQ_LOCK] = 1'b0;
-  assign irq_event[IRQ_PHASE_ALARM] = 1'b0;
-  assign irq_event[IRQ_FREQ_ALARM] = 1'b0;
-  assign irq_event[IRQ_REF_LOST] = 1'b0;
+  // Lock and holdover monitor
+  servo_cmd_t  servo_cmd;
+  servo_stat_t servo_stat;
 
-  // LATCH unit is not built yet, its registers read as zero
-  assign reg_rsp[SLV_LATCH].hit = ({reg_req.addr, 2'b00} >= REG_LATCH_CTRL)
-      && ({reg_req.addr, 2'b00} <= REG_LATCH_FRAC)
-      && (reg_req.addr[11:3] != REG_LATCH0_RISE_LO[11:3] - 9'd1);
-  assign reg_rsp[SLV_LATCH].rdata = '0;
-  assign seq_req[JOB_LATCH3:JOB_LATCH0] = '0;
-  assign seq_opnd[JOB_LATCH3:JOB_LATCH0] = '0;
-  assign irq_event[IRQ_LATCH0] = 1'b0;
-  assign irq_event[IRQ_LATCH1] = 1'b0;
-  assign irq_event[IRQ_LATCH_OVERRUN] = 1'b0;
+  odc_monitor #(
+      .HOLDOVER_EN(HOLDOVER_EN)
+  ) u_monitor (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_reg_req        (reg_req),
+      .o_reg_rsp        (reg_rsp[SLV_SERVO]),
+      .i_ctrl           (ctrl),
+      .i_step           (time_step),
+      .i_tdiff_valid    (tdiff_valid),
+      .i_tdiff          (tdiff),
+      .o_servo_cmd      (servo_cmd),
+      .i_servo_stat     (servo_stat),
+      .o_irq_lock       (irq_event[IRQ_LOCK]),
+      .o_irq_phase_alarm(irq_event[IRQ_PHASE_ALARM]),
+      .o_irq_freq_alarm (irq_event[IRQ_FREQ_ALARM]),
+      .o_irq_ref_lost   (irq_event[IRQ_REF_LOST])
+  );
+
+  // Drift servo
+  odc_servo u_servo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_servo_cmd (servo_cmd),
+      .o_servo_stat(servo_stat),
+      .o_trim      (trim)
+  );
+
+  // LATCH unit
+  odc_latch #(
+      .NUM_LATCH(NUM_LATCH),
+      .FINE_EN  (FINE_EN)
+  ) u_latch (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_latch            (i_latch),
+      .i_latch_fine       (i_latch_fine),
+      .i_time             (sys_time),
+      .i_step             (time_step),
+      .i_reg_req          (reg_req),
+      .o_reg_rsp          (reg_rsp[SLV_LATCH]),
+      .o_seq_req          (seq_req[JOB_LATCH3:JOB_LATCH0]),
+      .i_seq_gnt          (seq_gnt[JOB_LATCH3:JOB_LATCH0]),
+      .o_seq_opnd         (seq_opnd[JOB_LATCH3:JOB_LATCH0]),
+      .i_seq_res          (seq_res),
+      .o_irq_latch0       (irq_event[IRQ_LATCH0]),
+      .o_irq_latch1       (irq_event[IRQ_LATCH1]),
+      .o_irq_latch_overrun(irq_event[IRQ_LATCH_OVERRUN])
+  );
 
   // Step event
   assign irq_event[IRQ_STEP] = time_step;

@@ -163,6 +163,11 @@
 #define ODC_SERVO_PHASE_ALARM    0x00000010u
 #define ODC_SERVO_FREQ_ALARM     0x00000020u
 #define ODC_SERVO_REF_LOST       0x00000040u
+#define ODC_SERVO_DROPPED        0x00000080u
+#define ODC_SERVO_STICKY_MASK    0x000000F0u
+
+/* HOST_TRIM, signed, bits [31:23] read as the sign */
+#define ODC_HOST_TRIM_MASK       0x007FFFFFu
 
 /* SERVO_GAIN, signed 5-bit shift counts */
 #define ODC_GAIN_ACQ_P_SHIFT     0u
@@ -170,13 +175,24 @@
 #define ODC_GAIN_TRACK_P_SHIFT   16u
 #define ODC_GAIN_TRACK_I_SHIFT   24u
 #define ODC_GAIN_FIELD_MASK      0x1Fu
+#define ODC_GAIN_RESET           0x02080409u
 
 /* TRIM_CLAMP, SLEW_ACQ and SLEW_TRACK */
 #define ODC_TRIM_FIELD_MASK      0x007FFFFFu
 #define ODC_TRIM_CLAMP_MAX       4026531u
 
-/* LOCK_COUNT */
+/* LOCK_THRESH, UNLOCK_THRESH and LOCK_COUNT */
+#define ODC_LOCK_THRESH_MASK     0x0000FFFFu
+#define ODC_UNLOCK_THRESH_MASK   0x00FFFFFFu
 #define ODC_LOCK_COUNT_MASK      0x0000FFFFu
+
+/* REF_TIMEOUT and FREERUN_INTERVAL, in clocks */
+#define ODC_REF_TIMEOUT_MASK     0x00FFFFFFu
+#define ODC_FREERUN_MASK         0x00FFFFFFu
+#define ODC_FREERUN_MIN          8u
+
+/* FREQ_ALARM */
+#define ODC_FREQ_ALARM_MASK      0x007FFFFFu
 
 /* SYNC_CTRL */
 #define ODC_SYNC_ACT0            0x00000001u
@@ -218,6 +234,11 @@
 #define ODC_LATCH_NEW_MASK       0x0000000Fu
 #define ODC_LATCH_OVERRUN_SHIFT  4u
 #define ODC_LATCH_OVERRUN_MASK   0x000000F0u
+#define ODC_LATCH_ARMED_SHIFT    8u
+#define ODC_LATCH_ARMED_MASK     0x00000F00u
+#define ODC_LATCH_STEPPED_SHIFT  12u
+#define ODC_LATCH_STEPPED_MASK   0x0000F000u
+#define ODC_LATCH_SLOT(input, falling) (2u * (input) + (falling))
 
 /* LATCH_FRAC, one 8-bit fraction per slot */
 #define ODC_LATCH_FRAC_SHIFT(slot) (8u * (slot))
