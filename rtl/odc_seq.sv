@@ -109,20 +109,21 @@ module odc_seq
   logic  [ PHASE_W-1:0] phase_r;
   logic                 mode_r;
 
-  // Execute stage
+  // Execute stage, adder inputs registered at issue
   logic                 x_valid_r;
   uop_t                 x_op_r;
-  logic  [    LO_W-1:0] sum_r;
-  logic                 carry_r;
-  logic  [    LO_W-1:0] prev_r;
+  logic  [    LO_W-1:0] x_r;
+  logic  [    LO_W-1:0] y_r;
+  logic                 carry_in_r;
 
   // Result stage
   logic                 w_valid_r;
   job_e                 w_job_r;
   logic  [         1:0] w_sel_r;
   logic                 w_last_r;
-  fmt_e                 w_fmt_r;
   flag_e                w_flag_r;
+  logic  [    LO_W-1:0] w_lo_r;
+  logic  [    HI_W-1:0] w_hi_r;
 
   // Round-robin order of the sources. The time difference must follow the frame job
   // directly, whatever the job numbering, because the time bound relies on it.
@@ -268,73 +269,112 @@ module odc_seq
     end
   end
 
-  // Micro-op of the execute stage, qualified by x_valid_r
-  // The operand selects are also kept decoded, one register per source word, to
-  // take the select decode and its fan-out off the adder path.
-  logic [3:0] y_pick_r;
+  // Operand words as they stand after this clock: a grant loads them, and a
+  // kept sum lands in its half of A
+  logic [   TS_W-1:0] a_nxt;
+  logic [   TS_W-1:0] b_nxt;
+  logic [   TS_W-1:0] c_nxt;
+  logic [   TS_W-1:0] d_nxt;
+  logic [PHASE_W-1:0] phase_nxt;
+  logic [   LO_W-1:0] sum;
+  logic               carry_out;
+
+  always_comb begin
+    if (grant) begin
+      a_nxt     = capture.a;
+      b_nxt     = capture.b;
+      c_nxt     = capture.c;
+      d_nxt     = capture.d;
+      phase_nxt = capture_phase;
+    end else begin
+      a_nxt     = a_r;
+      b_nxt     = b_r;
+      c_nxt     = c_r;
+      d_nxt     = d_r;
+      phase_nxt = phase_r;
+      if (x_valid_r && x_op_r.wr_a) begin
+        if (x_op_r.hi) begin
+          a_nxt[TS_W-1:LO_W] = sum[HI_W-1:0];
+        end else begin
+          a_nxt[LO_W-1:0] = sum;
+        end
+      end
+    end
+  end
+
+  // Select the adder inputs of the decoded micro-op, so the execute stage is a
+  // plain add of registers. The sum of the executing op forwards into X.
+  logic [LO_W-1:0] x_nxt;
+  logic [LO_W-1:0] y_word;
+  logic [LO_W-1:0] y_nxt;
+  logic            carry_in_nxt;
+
+  always_comb begin
+    if (dec_op.x_sum) begin
+      x_nxt = sum;
+    end else if (dec_op.hi) begin
+      x_nxt = LO_W'(a_nxt[TS_W-1:LO_W]);
+    end else begin
+      x_nxt = a_nxt[LO_W-1:0];
+    end
+
+    unique case (dec_op.y_sel)
+      Y_B: y_word = dec_op.hi ? LO_W'(b_nxt[TS_W-1:LO_W]) : b_nxt[LO_W-1:0];
+      Y_C: y_word = dec_op.hi ? LO_W'(c_nxt[TS_W-1:LO_W]) : c_nxt[LO_W-1:0];
+      Y_D: y_word = dec_op.hi ? LO_W'(d_nxt[TS_W-1:LO_W]) : d_nxt[LO_W-1:0];
+      Y_PHASE: y_word = LO_W'(phase_nxt);
+      default: y_word = '0;
+    endcase
+
+    y_nxt = dec_op.sub ? ~y_word : y_word;
+    carry_in_nxt = dec_op.hi ? carry_out : dec_op.sub;
+  end
+
   always_ff @(posedge i_clk) begin
-    x_op_r      <= dec_op;
-    y_pick_r[0] <= dec_op.y_sel == Y_B;
-    y_pick_r[1] <= dec_op.y_sel == Y_C;
-    y_pick_r[2] <= dec_op.y_sel == Y_D;
-    y_pick_r[3] <= dec_op.y_sel == Y_PHASE;
+    x_op_r     <= dec_op;
+    x_r        <= x_nxt;
+    y_r        <= y_nxt;
+    carry_in_r <= carry_in_nxt;
   end
 
   // Execute
-  logic [LO_W-1:0] x_in;
-  logic [LO_W-1:0] y_in;
-  logic [LO_W-1:0] y_eff;
-  logic            carry_in;
-  logic [LO_W-1:0] sum;
-  logic            carry_out;
-
-  always_comb begin
-    if (x_op_r.x_sum) begin
-      x_in = sum_r;
-    end else if (x_op_r.hi) begin
-      x_in = LO_W'(a_r[TS_W-1:LO_W]);
-    end else begin
-      x_in = a_r[LO_W-1:0];
-    end
-
-    y_in = ({LO_W{y_pick_r[0]}} & (x_op_r.hi ? LO_W'(b_r[TS_W-1:LO_W]) : b_r[LO_W-1:0]))
-        | ({LO_W{y_pick_r[1]}} & (x_op_r.hi ? LO_W'(c_r[TS_W-1:LO_W]) : c_r[LO_W-1:0]))
-        | ({LO_W{y_pick_r[2]}} & (x_op_r.hi ? LO_W'(d_r[TS_W-1:LO_W]) : d_r[LO_W-1:0]))
-        | ({LO_W{y_pick_r[3]}} & LO_W'(phase_r));
-
-    y_eff = x_op_r.sub ? ~y_in : y_in;
-    carry_in = x_op_r.hi ? carry_r : x_op_r.sub;
-    {carry_out, sum} = {1'b0, x_in} + {1'b0, y_eff} + (LO_W + 1)'(carry_in);
-  end
+  assign {carry_out, sum} = {1'b0, x_r} + {1'b0, y_r} + (LO_W + 1)'(carry_in_r);
 
   // Operand capture at the grant, or a kept sum
   always_ff @(posedge i_clk) begin
+    a_r <= a_nxt;
     if (grant) begin
-      a_r     <= capture.a;
       b_r     <= capture.b;
       c_r     <= capture.c;
       d_r     <= capture.d;
       phase_r <= capture_phase;
       mode_r  <= capture.mode[0];
-    end else if (x_valid_r && x_op_r.wr_a) begin
-      if (x_op_r.hi) begin
-        a_r[TS_W-1:LO_W] <= sum[HI_W-1:0];
-      end else begin
-        a_r[LO_W-1:0] <= sum;
-      end
     end
   end
 
-  // Sum, carry and the previous sum, and the tag of the result stage
+  // Format the result. Every low op leaves its sum in the low word, and a high
+  // op keeps it there, so a wide result is the high sum over the low sum of the
+  // op before it. A low result extends its own sum.
+  logic extend;
+  always_comb begin
+    unique case (x_op_r.fmt)
+      FMT_SIGN: extend = sum[LO_W-1];
+      FMT_BORROW: extend = ~carry_out;
+      default: extend = 1'b0;
+    endcase
+  end
+
   always_ff @(posedge i_clk) begin
-    sum_r    <= sum;
-    carry_r  <= carry_out;
-    prev_r   <= sum_r;
     w_job_r  <= job_r;
     w_sel_r  <= x_op_r.sel;
     w_last_r <= x_op_r.last;
-    w_fmt_r  <= x_op_r.fmt;
     w_flag_r <= x_op_r.flag;
+    if (x_op_r.hi) begin
+      w_hi_r <= sum[HI_W-1:0];
+    end else begin
+      w_lo_r <= sum;
+      w_hi_r <= {HI_W{extend}};
+    end
   end
 
   // Result valid
@@ -346,25 +386,12 @@ module odc_seq
     end
   end
 
-  // Assemble the result from registered sums
-  logic            extend;
   logic [TS_W-1:0] value;
   logic            range_out;
   logic            late;
   logic            in_window;
 
-  always_comb begin
-    unique case (w_fmt_r)
-      FMT_SIGN: extend = sum_r[LO_W-1];
-      FMT_BORROW: extend = ~carry_r;
-      default: extend = 1'b0;
-    endcase
-    if (w_fmt_r == FMT_WIDE) begin
-      value = {sum_r[HI_W-1:0], prev_r};
-    end else begin
-      value = {{HI_W{extend}}, sum_r};
-    end
-  end
+  assign value = {w_hi_r, w_lo_r};
 
   // Range checks on the registered result
   assign range_out = ~(&value[TS_W-1:RANGE_BIT]) & (|value[TS_W-1:RANGE_BIT]);
@@ -439,6 +466,16 @@ module odc_seq
   a_mask_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((after_r << 1) | after_r) == after_r && !after_r[0]);
+
+  // A result is wide exactly when a high op emits it, and a high op follows
+  // the low op of its word
+  a_wide_is_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    x_valid_r && x_op_r.emit |-> (x_op_r.fmt == FMT_WIDE) == x_op_r.hi);
+  a_high_after_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid_r && x_op_r.hi |-> $past(
+      x_valid_r && !x_op_r.hi
+  ));
 
   // Every program issues a result before it ends
   a_last_emits :

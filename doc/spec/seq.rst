@@ -122,8 +122,22 @@ is served twice. The order is not that of the job numbers, because the time
 bound needs the time difference right after the frame job. After a reset the
 order starts at ``JOB_FRAME``.
 
-The range checks behind the flags compare the registered result with powers of
-two in the clock after its operation. No stage has more than one carry chain.
+Pipeline
+~~~~~~~~
+
+Each operation passes three stages, one clock each:
+
+* Issue. The micro-program gives the operation, and the two adder inputs are
+  selected and registered, a subtrahend already inverted. They come from the
+  operand registers, from the operands captured in the grant clock, or from the
+  sum of the operation before, which is forwarded without a stall.
+* Execute. The adder adds the two registers and the carry. The sum is
+  formatted into the 72-bit result and registered.
+* Result. The result is on the bus, and the range checks behind the flags
+  compare it with powers of two.
+
+The adder is the only carry chain of the execute stage and adds registers to
+registers. No stage has more than one carry chain.
 
 Time bound
 ~~~~~~~~~~
@@ -165,10 +179,11 @@ waiting while the first is served. The count is therefore as follows.
      - 40
 
 The 40 operations issue in 40 consecutive clocks starting with the request
-clock, and the last result follows two clocks after its operation issues, in
-the 42nd clock. The bound is met with no slack, so a new job, or an operation
-added to a job, needs a new count. If the frame job and the time difference
-are requested closer than 42 clocks, a job can take up to 44 clocks.
+clock, and the last result follows two clocks after its operation issues, one
+clock to execute and one on the bus, in the 42nd clock. The bound is met with
+no slack, so a new job, or an operation added to a job, needs a new count. If
+the frame job and the time difference are requested closer than 42 clocks, a
+job can take up to 44 clocks.
 
 Reset
 ~~~~~
