@@ -91,7 +91,8 @@ module odc_dgram
   logic      [        3:0] stage_delay_mask_r;
   logic      [       63:0] stage_offset_r;
   logic      [        7:0] stage_offset_mask_r;
-  logic                    offset_commit_r;
+  logic                    delay_wait_r;
+  logic                    offset_wait_r;
 
   // Read pipeline and snapshot
   rd_stage_t               stage1_r;
@@ -126,8 +127,9 @@ module odc_dgram
   logic      [       31:0] time_diff_r;
   logic      [   ST_W-1:0] status_r;
   logic      [COUNT_W-1:0] ignored_r;
-  logic                    tdiff_valid_r;
-  logic                    irq_tdiff_r;
+  logic                    tdiff_pend_r;
+  logic      [       31:0] tdiff_pend_value_r;
+  logic                    tdiff_pend_range_r;
   logic                    irq_err_r;
 
   // Sequencer results
@@ -210,7 +212,8 @@ module odc_dgram
   assign time_late = stage3_r.valid && stage3_r.kind == RD_TIME && !comp_valid_r;
   assign time_byte = comp_valid_r ? comp_r[TS_FRAC_W+8*stage3_r.lane+:8] : 8'h00;
 
-  // Reference write at the frame end
+  // Reference write at the frame end, with a byte of the same clock
+  logic [7:0] ref_mask_end;
   logic ref_four;
   logic ref_eight;
   logic ref_partial;
@@ -219,18 +222,24 @@ module odc_dgram
   logic tdiff_stale;
   logic tdiff_busy;
   assign tdiff_busy = tdiff_req_r || tdiff_run_r;
-  assign ref_four = ref_mask_r == 8'h0F;
-  assign ref_eight = ref_mask_r == 8'hFF;
-  assign ref_partial = end_good && !ref_four && !ref_eight && |ref_mask_r;
+  assign ref_mask_end = wr_time ? ref_mask_r | (8'h01 << lane) : ref_mask_r;
+  assign ref_four = ref_mask_end == 8'h0F;
+  assign ref_eight = ref_mask_end == 8'hFF;
+  assign ref_partial = end_good && !ref_four && !ref_eight && |ref_mask_end;
   assign tdiff_stale = end_good && (ref_four || ref_eight) && (stale_r || i_step);
   assign tdiff_lost  = end_good && (ref_four || ref_eight) && !tdiff_stale && (!comp_valid_r || tdiff_busy);
   assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost;
 
-  // Difference result
+  // Difference result, held for a clock and raised unless a step strobe comes
+  // in that clock too
   logic tdiff_keep;
   logic tdiff_drop;
+  logic tdiff_raise;
+  logic tdiff_late_drop;
   assign tdiff_keep = res_tdiff && !tdiff_stale_r && !i_step;
   assign tdiff_drop = res_tdiff && !tdiff_keep;
+  assign tdiff_raise = tdiff_pend_r && !i_step;
+  assign tdiff_late_drop = tdiff_pend_r && i_step;
 
   // Error events
   logic [ST_W-1:0] err_set;
@@ -242,8 +251,8 @@ module odc_dgram
     err_set[ST_BAD_FRAME] = end_take && !i_dg_frame_ok;
     err_set[ST_ABORT] = sof_abort;
     err_set[ST_PARTIAL] = ref_partial;
-    err_set[ST_STALE] = tdiff_stale || tdiff_drop;
-    err_set[ST_RANGE] = tdiff_keep && i_seq_res.flag[0];
+    err_set[ST_STALE] = tdiff_stale || tdiff_drop || tdiff_late_drop;
+    err_set[ST_RANGE] = tdiff_raise && tdiff_pend_range_r;
     err_set[ST_IGNORED] = wr_ignored;
   end
 
@@ -325,6 +334,8 @@ module odc_dgram
     if (rd_snap_new) snap_group_r <= byte_group;
     if (stage3_r.valid && stage3_r.kind == RD_SNAP_NEW) snap_r <= i_dg_rdata;
     if (end_good) tdiff_four_r <= ref_four;
+    if (tdiff_keep) tdiff_pend_value_r <= res_saturated;
+    if (tdiff_keep) tdiff_pend_range_r <= i_seq_res.flag[0];
   end
 
   // Read pipeline
@@ -357,24 +368,33 @@ module odc_dgram
     end
   end
 
-  // Shared-path accesses: reads and arm writes at their byte, commits after a good end
+  // Shared-path accesses: reads and arm writes at their byte, commits after a good end.
+  // A byte in the clock of the frame end takes the path first, and the commits
+  // wait one clock each behind it.
+  logic        byte_access;
+  logic        delay_due;
+  logic        offset_due;
   logic        req_rd_nxt;
   logic        req_wr_nxt;
   logic [ 1:0] req_kind_nxt;
   logic [11:2] req_addr_nxt;
+  assign byte_access = rd_snap_new || wr_arm;
+  assign delay_due   = (end_good && (|stage_delay_mask_r || wr_delay)) || delay_wait_r;
+  assign offset_due  = (end_good && (|stage_offset_mask_r || wr_offset)) || offset_wait_r;
+
   always_comb begin
     req_rd_nxt   = 1'b0;
     req_wr_nxt   = 1'b0;
     req_kind_nxt = REQ_BYTE;
     req_addr_nxt = i_dg_addr[11:2];
-    if (rd_snap_new || wr_arm) begin
+    if (byte_access) begin
       req_rd_nxt = rd_snap_new;
       req_wr_nxt = wr_arm;
-    end else if (end_good && |stage_delay_mask_r) begin
+    end else if (delay_due) begin
       req_wr_nxt   = 1'b1;
       req_kind_nxt = REQ_DELAY;
       req_addr_nxt = REG_DELAY[11:2];
-    end else if ((end_good && |stage_offset_mask_r) || offset_commit_r) begin
+    end else if (offset_due) begin
       req_wr_nxt   = 1'b1;
       req_kind_nxt = REQ_OFFSET;
       req_addr_nxt = REG_OFFSET_LO[11:2];
@@ -383,15 +403,17 @@ module odc_dgram
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_rd_r        <= 1'b0;
-      req_wr_r        <= 1'b0;
-      req_kind_r      <= REQ_BYTE;
-      offset_commit_r <= 1'b0;
+      req_rd_r      <= 1'b0;
+      req_wr_r      <= 1'b0;
+      req_kind_r    <= REQ_BYTE;
+      delay_wait_r  <= 1'b0;
+      offset_wait_r <= 1'b0;
     end else begin
-      req_rd_r        <= req_rd_nxt;
-      req_wr_r        <= req_wr_nxt;
-      req_kind_r      <= req_kind_nxt;
-      offset_commit_r <= end_good && |stage_delay_mask_r && |stage_offset_mask_r;
+      req_rd_r      <= req_rd_nxt;
+      req_wr_r      <= req_wr_nxt;
+      req_kind_r    <= req_kind_nxt;
+      delay_wait_r  <= delay_due && byte_access;
+      offset_wait_r <= offset_due && (byte_access || delay_due);
     end
   end
 
@@ -473,14 +495,13 @@ module odc_dgram
   // Owned registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      delay_r       <= '0;
-      offset_r      <= '0;
-      time_diff_r   <= '0;
-      status_r      <= '0;
-      ignored_r     <= '0;
-      tdiff_valid_r <= 1'b0;
-      irq_tdiff_r   <= 1'b0;
-      irq_err_r     <= 1'b0;
+      delay_r      <= '0;
+      offset_r     <= '0;
+      time_diff_r  <= '0;
+      status_r     <= '0;
+      ignored_r    <= '0;
+      tdiff_pend_r <= 1'b0;
+      irq_err_r    <= 1'b0;
     end else begin
       // Host and committed datagram writes
       if (reg_wr && group == GROUP_DELAY) begin
@@ -505,10 +526,9 @@ module odc_dgram
       end
 
       // New time difference
-      tdiff_valid_r <= tdiff_keep && !i_ctrl.reference;
-      irq_tdiff_r   <= tdiff_keep;
-      irq_err_r     <= |err_set;
-      if (tdiff_keep) time_diff_r <= res_saturated;
+      tdiff_pend_r <= tdiff_keep;
+      irq_err_r    <= |err_set;
+      if (tdiff_raise) time_diff_r <= tdiff_pend_value_r;
     end
   end
 
@@ -536,16 +556,14 @@ module odc_dgram
   assign o_dg_rvalid   = rvalid_r;
   assign o_delay       = delay_r;
   assign o_offset      = applied_r;
-  assign o_tdiff_valid = tdiff_valid_r;
-  assign o_tdiff       = time_diff_r;
-  assign o_irq_tdiff   = irq_tdiff_r;
+  assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference;
+  assign o_tdiff       = tdiff_pend_value_r;
+  assign o_irq_tdiff   = tdiff_raise;
   assign o_irq_err     = irq_err_r;
 
 `ifndef SYNTHESIS
   // Byte-interface spacing, left out where a test breaks it on purpose
 `ifndef ODC_SPACING_ERRORS
-  a_end_not_with_byte :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dg_frame_end && i_dg_valid));
   a_byte_after_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof |-> !i_dg_valid [* SEQ_BUDGET]);
   a_end_after_sof :
@@ -564,6 +582,17 @@ module odc_dgram
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dg_rvalid |-> $past(
       i_dg_valid && i_dg_read, DG_RD_LATENCY
   ));
+
+  // Every commit of a good frame end reaches the path, behind at most one byte
+  a_delay_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    end_good && (|stage_delay_mask_r || wr_delay) |-> ##[1:2] req_wr_r && req_kind_r == REQ_DELAY);
+  a_offset_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    end_good && (|stage_offset_mask_r || wr_offset) |-> ##[1:3] req_wr_r && req_kind_r == REQ_OFFSET);
+  a_commit_wait_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    delay_wait_r || offset_wait_r |-> !byte_access);
 
   // One job per source, held until its grant
   a_tdiff_held :
@@ -586,9 +615,11 @@ module odc_dgram
 
   // A reference node never steers
   a_reference_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tdiff_valid |-> $past(
-      !i_ctrl.reference
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tdiff_valid |-> !i_ctrl.reference);
+
+  // No difference is raised in the clock of a step
+  a_tdiff_not_with_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_tdiff |-> !i_step);
 `endif
 
 endmodule

@@ -141,6 +141,16 @@ module tb_dgram;
     data = host_rdata;
   endtask
 
+  // Log the clock of every datagram access on the path
+  reg_req_t access_log  [$];
+  longint   access_cycle[$];
+  always @(posedge i_clk) begin
+    if (i_rst_n && (dg_req.rd || dg_req.wr)) begin
+      access_log.push_back(dg_req);
+      access_cycle.push_back(cycle);
+    end
+  end
+
   // Behavioral sequencer: frame results after each start of frame, difference and offset jobs
   seq_res_t        res_q             [$];
   longint          due_q             [$];
@@ -276,6 +286,37 @@ module tb_dgram;
     @(negedge i_clk);
     frame_end = 1'b0;
   endtask
+
+  // Frame end with a byte slot in the same clock; returns the clock that samples both
+  task automatic end_frame_with_byte(input bit ok, input logic [11:0] addr, input bit rd,
+                                     input bit wr, input logic [7:0] wdata,
+                                     input logic [7:0] want, output longint end_cycle);
+    @(negedge i_clk);
+    sof = 1'b0;
+    frame_end = 1'b1;
+    frame_ok = ok;
+    dg_valid = 1'b1;
+    dg_addr = addr;
+    dg_read = rd;
+    dg_write = wr;
+    dg_wdata = wdata;
+    end_cycle = cycle;
+    if (rd) begin
+      exp_data.push_back(want);
+      exp_due.push_back(cycle + DG_RD_LATENCY);
+    end
+    @(negedge i_clk);
+    frame_end = 1'b0;
+    dg_valid = 1'b0;
+  endtask
+
+  // Clock of the first logged access to ADDR's word at or after FROM, or -1
+  function automatic longint access_at(input logic [11:0] addr, input longint from);
+    for (int i = 0; i < access_log.size(); i++) begin
+      if (access_cycle[i] >= from && access_log[i].addr == addr[11:2]) return access_cycle[i] - from;
+    end
+    return -1;
+  endfunction
 
   // One byte slot; a read expects WANT four clocks later
   task automatic byte_slot(input logic [11:0] addr, input bit rd, input bit wr,
@@ -547,6 +588,166 @@ module tb_dgram;
     check(data[5] == 1'b1, "STALE set by a step during the job");
     check(tdiff_valid_count == count, "difference dropped after a step during the job");
     host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
+
+    // Step in the clock in which the difference would be raised, and one clock later
+    $display("test: step in the clock of the difference");
+    for (int late = 0; late < 2; late++) begin
+      int irq_before;
+      logic [63:0] diff_before;
+      count = tdiff_valid_count;
+      irq_before = irq_tdiff_count;
+      host_read(REG_TIME_DIFF, diff_before);
+      start_frame();
+      idle(45);
+      written = frame_comp[71:8] + 64'd3000;
+      for (int i = 0; i < 8; i++)
+      byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
+      idle(45);
+      end_frame(1'b1);
+      do @(negedge i_clk); while (!(seq_res.valid && seq_res.job == JOB_TDIFF));
+      repeat (1 + late) @(negedge i_clk);
+      step = 1'b1;
+      @(negedge i_clk);
+      step = 1'b0;
+      idle(45);
+      want = expect_diff(frame_comp, written, 1'b0, range);
+      host_read(REG_TIME_DIFF, data);
+      host_read(REG_DG_STATUS, written);
+      if (late == 0) begin
+        check(data[63:32] == diff_before[63:32], "difference dropped by a step in its clock");
+        check(tdiff_valid_count == count && irq_tdiff_count == irq_before,
+              "no difference raised in the clock of a step");
+        check(written[5] == 1'b1, "STALE set by a step in the clock of the difference");
+      end else begin
+        check(data[63:32] == want, "difference raised before a step in the next clock");
+        check(tdiff_valid_count == count + 1 && irq_tdiff_count == irq_before + 1,
+              "difference raised once before a step in the next clock");
+        check(written[5] == 1'b0, "no STALE for a step after the difference");
+      end
+      host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
+    end
+
+    // Byte strobes in the clock of the frame end belong to the frame
+    $display("test: byte strobe with the frame end");
+    begin
+      longint end_cycle;
+      logic [31:0] new_delay;
+      logic [63:0] new_offset;
+
+      // Commits alone, for the reference clocks
+      new_delay  = 32'h0000_2240;
+      host_read(REG_OFFSET_LO, old_offset);
+      new_offset = {old_offset[63:16], 8'h12, old_offset[7:0]};
+      start_frame();
+      idle(45);
+      byte_slot(REG_DELAY, 1'b0, 1'b1, new_delay[7:0], 8'h00);
+      byte_slot(12'(REG_DELAY + 1), 1'b0, 1'b1, new_delay[15:8], 8'h00);
+      byte_slot(12'(REG_OFFSET_LO + 1), 1'b0, 1'b1, new_offset[15:8], 8'h00);
+      idle(45);
+      end_frame_with_byte(1'b1, REG_SYSTIME_FRAC, 1'b0, 1'b0, 8'h00, 8'h00, end_cycle);
+      idle(45);
+      check(access_at(REG_DELAY, end_cycle) == 1, $sformatf(
+            "DELAY commit alone competes at n + 1, seen at n + %0d", access_at(REG_DELAY, end_cycle)));
+      check(access_at(REG_OFFSET_LO, end_cycle) == 2, $sformatf(
+            "OFFSET commit after DELAY at n + 2, seen at n + %0d",
+            access_at(REG_OFFSET_LO, end_cycle)));
+      delay_mirror = new_delay;
+      host_read(REG_DELAY, data);
+      check(data[31:0] == new_delay, $sformatf("DELAY %h expected %h", data[31:0], new_delay));
+      host_read(REG_OFFSET_LO, data);
+      check(data == new_offset, $sformatf("OFFSET %h expected %h", data, new_offset));
+
+      // An arm byte with the frame end goes first, and both commits move a clock later
+      new_delay  = 32'h0000_3150;
+      new_offset = {new_offset[63:16], 8'h34, new_offset[7:0]};
+      start_frame();
+      idle(45);
+      byte_slot(REG_DELAY, 1'b0, 1'b1, new_delay[7:0], 8'h00);
+      byte_slot(12'(REG_DELAY + 1), 1'b0, 1'b1, new_delay[15:8], 8'h00);
+      byte_slot(12'(REG_OFFSET_LO + 1), 1'b0, 1'b1, new_offset[15:8], 8'h00);
+      idle(45);
+      arm_log.delete();
+      end_frame_with_byte(1'b1, REG_RX_ARM, 1'b0, 1'b1, 8'h05, 8'h00, end_cycle);
+      idle(45);
+      check(access_at(REG_RX_ARM, end_cycle) == 1, $sformatf(
+            "arm byte with the frame end at n + 1, seen at n + %0d",
+            access_at(REG_RX_ARM, end_cycle)));
+      check(access_at(REG_DELAY, end_cycle) == 2, $sformatf(
+            "DELAY commit behind the byte at n + 2, seen at n + %0d",
+            access_at(REG_DELAY, end_cycle)));
+      check(access_at(REG_OFFSET_LO, end_cycle) == 3, $sformatf(
+            "OFFSET commit behind the byte at n + 3, seen at n + %0d",
+            access_at(REG_OFFSET_LO, end_cycle)));
+      check(arm_log.size() == 1, "arm byte with the frame end forwarded");
+      delay_mirror = new_delay;
+      host_read(REG_DELAY, data);
+      check(data[31:0] == new_delay, $sformatf("DELAY %h expected %h", data[31:0], new_delay));
+      host_read(REG_OFFSET_LO, data);
+      check(data == new_offset, $sformatf("OFFSET %h expected %h", data, new_offset));
+
+      // A group read with the frame end and an OFFSET commit alone
+      new_offset = {new_offset[63:8], 8'h56};
+      start_frame();
+      idle(45);
+      byte_slot(REG_OFFSET_LO, 1'b0, 1'b1, new_offset[7:0], 8'h00);
+      idle(45);
+      end_frame_with_byte(1'b1, 12'h112, 1'b1, 1'b0, 8'h00, 8'(other_group(9'h22) >> 16),
+                          end_cycle);
+      idle(45);
+      check(access_at(12'h110, end_cycle) == 1, "group read with the frame end at n + 1");
+      check(access_at(REG_OFFSET_LO, end_cycle) == 2, $sformatf(
+            "OFFSET commit behind the read at n + 2, seen at n + %0d",
+            access_at(REG_OFFSET_LO, end_cycle)));
+      host_read(REG_OFFSET_LO, data);
+      check(data == new_offset, $sformatf("OFFSET %h expected %h", data, new_offset));
+
+      // Staged bytes in the clock of the frame end are committed
+      new_delay  = 32'h0000_31A7;
+      new_offset = {new_offset[63:16], 8'h22, 8'h57};
+      start_frame();
+      idle(45);
+      byte_slot(12'(REG_OFFSET_LO + 1), 1'b0, 1'b1, new_offset[15:8], 8'h00);
+      idle(45);
+      end_frame_with_byte(1'b1, REG_OFFSET_LO, 1'b0, 1'b1, new_offset[7:0], 8'h00, end_cycle);
+      idle(45);
+      host_read(REG_OFFSET_LO, data);
+      check(data == new_offset, $sformatf("OFFSET byte with the frame end, %h expected %h", data,
+                                          new_offset));
+      start_frame();
+      idle(45);
+      end_frame_with_byte(1'b1, REG_DELAY, 1'b0, 1'b1, new_delay[7:0], 8'h00, end_cycle);
+      idle(45);
+      check(access_at(REG_DELAY, end_cycle) == 1, "lone DELAY byte with the frame end commits");
+      delay_mirror = new_delay;
+      host_read(REG_DELAY, data);
+      check(data[31:0] == new_delay, $sformatf("DELAY byte with the frame end, %h expected %h",
+                                               data[31:0], new_delay));
+
+      // The last byte of a reference write comes with the frame end
+      for (int four = 0; four < 2; four++) begin
+        count = tdiff_valid_count;
+        start_frame();
+        idle(45);
+        written = frame_comp[71:8] + 64'd1000;
+        for (int i = 0; i < (four ? 3 : 7); i++)
+        byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
+        end_frame_with_byte(1'b1, 12'(REG_SYSTIME_LO + (four ? 3 : 7)), 1'b1, 1'b1,
+                            written[8*(four?3:7)+:8], frame_comp[8*(four?3:7)+8+:8], end_cycle);
+        if (four) written[63:32] = '0;
+        idle(45);
+        want = expect_diff(frame_comp, written, four, range);
+        host_read(REG_TIME_DIFF, data);
+        check(data[63:32] == want, $sformatf(
+              "difference with the last byte at the frame end %h expected %h (four %0d)",
+              data[63:32], want, four));
+        check(tdiff_valid_count == count + 1, "difference with the last byte at the frame end sent");
+      end
+
+      // None of this is an error
+      host_read(REG_DG_STATUS, data);
+      check(data[7:0] == 8'h00, $sformatf("no status bit for a byte with the frame end, %h",
+                                          data[7:0]));
+    end
 
     // Reset in mid-frame, then a byte in the first clock after it
     $display("test: reset in mid-frame");
