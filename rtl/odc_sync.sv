@@ -118,6 +118,9 @@ module odc_sync
   logic        [WIDTH_W-1:0] check_span;
   logic signed [       33:0] check_gap0;
   logic signed [       33:0] check_gap1;
+  logic        [WIDTH_W-1:0] keep_span;
+  logic signed [       33:0] keep_gap0;
+  logic signed [       33:0] keep_gap1;
   logic                      check_ok;
 
   // Commands
@@ -129,6 +132,7 @@ module odc_sync
   logic                      stop0;
   logic                      start1;
   logic                      stop1;
+  logic                      end1;
   logic                      first1_r;
 
   // Channel signals
@@ -185,6 +189,12 @@ module odc_sync
   assign check_gap0 = $signed({2'b00, cycle_r}) - $signed({16'h0, check_span}) - 34'(SYNC_GUARD_NS);
   assign check_gap1 = check_gap0 - $signed({2'b00, shift_r}) - 34'(SYNC1_MARGIN_NS);
 
+  // At an update the pulses of the applying target keep the active width and
+  // shift, so the new cycle must also leave room for them
+  assign keep_span = (act_mode_r == MODE_ACK) ? WIDTH_W'(MIN_WIDTH_NS) : act_width_r;
+  assign keep_gap0 = $signed({2'b00, cycle_r}) - $signed({16'h0, keep_span}) - 34'(SYNC_GUARD_NS);
+  assign keep_gap1 = keep_gap0 - $signed({2'b00, act_shift_r}) - 34'(SYNC1_MARGIN_NS);
+
   always_comb begin
     check_ok = 1'b1;
     if (check_mode == MODE_RESERVED) begin
@@ -201,6 +211,11 @@ module odc_sync
         check_ok = 1'b0;
       end
       if ((check_mode != MODE_SINGLE) && check_gap1[33]) begin
+        check_ok = 1'b0;
+      end
+    end
+    if (!activate && (check_mode != MODE_SINGLE)) begin
+      if (keep_gap0[33] || (SYNC1_EN && check_sync1 && keep_gap1[33])) begin
         check_ok = 1'b0;
       end
     end
@@ -285,9 +300,10 @@ module odc_sync
 
   assign start1 = SYNC1_EN & activate & check_ok & ctrl_act1;
   assign stop0 = deactivate | (late1 & first1_r);
-  assign stop1 = deactivate | disable1 | late0 | late1 |
+  assign stop1 = deactivate | disable1 | late1 |
                  (sync1_on_r & ~run0 & ~base_valid_r & idle1 & ~activate);
-  assign load1 = start1 | (SYNC1_EN & sync1_on_r & base_valid_r & free1 & ~stop1 & ~i_step);
+  assign end1 = stop1 | late0;
+  assign load1 = start1 | (SYNC1_EN & sync1_on_r & base_valid_r & free1 & ~end1 & ~i_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,7 +326,7 @@ module odc_sync
       // SYNC1 starts only with SYNC0, its first target is the start plus the shift
       if (start1) begin
         sync1_on_r <= 1'b1;
-      end else if (stop1) begin
+      end else if (end1) begin
         sync1_on_r <= 1'b0;
       end
       if (activate) begin
@@ -338,7 +354,7 @@ module odc_sync
       // Keep the SYNC0 target that SYNC1 follows
       if (new_target0 && (index_nxt == '0) && sync1_on_r && !first_r) begin
         base_valid_r <= 1'b1;
-      end else if (load1 || stop1 || activate) begin
+      end else if (load1 || end1 || activate) begin
         base_valid_r <= 1'b0;
       end
     end
@@ -381,35 +397,36 @@ module odc_sync
       .FINE_EN(FINE_EN),
       .WIDTH_W(WIDTH_W)
   ) u_sync0 (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_time       (i_time),
-      .i_step       (i_step),
-      .i_load       (activate & check_ok),
-      .i_load_target(start_r),
-      .i_load_adv   (1'b0),
-      .i_stop       (stop0),
-      .i_auto_adv   (act_mode_r != MODE_SINGLE),
-      .i_single     (act_mode_r == MODE_SINGLE),
-      .i_ack_mode   (act_mode_r == MODE_ACK),
-      .i_ack        (cmd_ack0),
-      .i_incr       (act_cycle_r),
-      .i_width      (act_width_r),
-      .o_req        (o_seq_req[0]),
-      .i_gnt        (i_seq_gnt[0]),
-      .o_opnd       (o_seq_opnd[0]),
-      .i_res        (i_seq_res),
-      .o_sync       (o_sync0),
-      .o_fine       (o_sync0_fine),
-      .o_running    (run0),
-      .o_free       (free0),
-      .o_idle       (idle0),
-      .o_edge       (edge0),
-      .o_rise       (rise0),
-      .o_overrun    (overrun0),
-      .o_late       (late0),
-      .o_new_target (new_target0),
-      .o_target     (target0)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time           (i_time),
+      .i_step           (i_step),
+      .i_load           (activate & check_ok),
+      .i_load_target    (start_r),
+      .i_load_adv       (1'b0),
+      .i_stop           (stop0),
+      .i_stop_keep_check(1'b0),
+      .i_auto_adv       (act_mode_r != MODE_SINGLE),
+      .i_single         (act_mode_r == MODE_SINGLE),
+      .i_ack_mode       (act_mode_r == MODE_ACK),
+      .i_ack            (cmd_ack0),
+      .i_incr           (act_cycle_r),
+      .i_width          (act_width_r),
+      .o_req            (o_seq_req[0]),
+      .i_gnt            (i_seq_gnt[0]),
+      .o_opnd           (o_seq_opnd[0]),
+      .i_res            (i_seq_res),
+      .o_sync           (o_sync0),
+      .o_fine           (o_sync0_fine),
+      .o_running        (run0),
+      .o_free           (free0),
+      .o_idle           (idle0),
+      .o_edge           (edge0),
+      .o_rise           (rise0),
+      .o_overrun        (overrun0),
+      .o_late           (late0),
+      .o_new_target     (new_target0),
+      .o_target         (target0)
   );
 
   // SYNC1 channel
@@ -419,35 +436,36 @@ module odc_sync
         .FINE_EN(FINE_EN),
         .WIDTH_W(WIDTH_W)
     ) u_sync1 (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_time       (i_time),
-        .i_step       (i_step),
-        .i_load       (load1),
-        .i_load_target(activate ? start_r : base_r),
-        .i_load_adv   (1'b1),
-        .i_stop       (stop1),
-        .i_auto_adv   (1'b0),
-        .i_single     (act_mode_r == MODE_SINGLE),
-        .i_ack_mode   (act_mode_r == MODE_ACK),
-        .i_ack        (cmd_ack1),
-        .i_incr       (act_shift_r),
-        .i_width      (act_width_r),
-        .o_req        (o_seq_req[1]),
-        .i_gnt        (i_seq_gnt[1]),
-        .o_opnd       (o_seq_opnd[1]),
-        .i_res        (i_seq_res),
-        .o_sync       (o_sync1),
-        .o_fine       (o_sync1_fine),
-        .o_running    (run1),
-        .o_free       (free1),
-        .o_idle       (idle1),
-        .o_edge       (edge1),
-        .o_rise       (rise1),
-        .o_overrun    (overrun1),
-        .o_late       (late1),
-        .o_new_target (new_target1),
-        .o_target     (target1)
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_time           (i_time),
+        .i_step           (i_step),
+        .i_load           (load1),
+        .i_load_target    (activate ? start_r : base_r),
+        .i_load_adv       (1'b1),
+        .i_stop           (stop1),
+        .i_stop_keep_check(late0 & ~stop1),
+        .i_auto_adv       (1'b0),
+        .i_single         (act_mode_r == MODE_SINGLE),
+        .i_ack_mode       (act_mode_r == MODE_ACK),
+        .i_ack            (cmd_ack1),
+        .i_incr           (act_shift_r),
+        .i_width          (act_width_r),
+        .o_req            (o_seq_req[1]),
+        .i_gnt            (i_seq_gnt[1]),
+        .o_opnd           (o_seq_opnd[1]),
+        .i_res            (i_seq_res),
+        .o_sync           (o_sync1),
+        .o_fine           (o_sync1_fine),
+        .o_running        (run1),
+        .o_free           (free1),
+        .o_idle           (idle1),
+        .o_edge           (edge1),
+        .o_rise           (rise1),
+        .o_overrun        (overrun1),
+        .o_late           (late1),
+        .o_new_target     (new_target1),
+        .o_target         (target1)
     );
   end else begin : g_no_sync1
     logic unused_sync1;
@@ -468,12 +486,12 @@ module odc_sync
     assign new_target1   = 1'b0;
   end
 
-  // Reads have no side effect, and only the sign of the SYNC1 gap and the
+  // Reads have no side effect, and only the signs of the SYNC1 gaps and the
   // low bits of the control words are used
   logic unused_bits;
 
   assign unused_bits = ^{i_reg_req.rd, ctrl_wdata[31:4], cmd_wdata[31:3], check_gap1[32:0],
-                         free0, idle0, run1, edge1, new_target1};
+                         keep_gap1[32:0], free0, idle0, run1, edge1, new_target1};
 
   // Register read
   assign ctrl_rdata = {28'h0, mode_r, sync1_on_r, run0};

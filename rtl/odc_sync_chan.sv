@@ -15,6 +15,7 @@ module odc_sync_chan
     input  logic      [   NS_W-1:0] i_load_target,
     input  logic                    i_load_adv,
     input  logic                    i_stop,
+    input  logic                    i_stop_keep_check,
     input  logic                    i_auto_adv,
     input  logic                    i_single,
     input  logic                    i_ack_mode,
@@ -84,6 +85,10 @@ module odc_sync_chan
   logic              stale_nxt;
   logic              fresh_r;
   logic              fresh_nxt;
+  logic              step_check_r;
+  logic              step_check_nxt;
+  logic              report_r;
+  logic              report_nxt;
 
   // Targets and compare
   logic  [ NS_W-1:0] target_r;
@@ -166,7 +171,7 @@ module odc_sync_chan
   assign now_win_carry = FINE_EN ? |i_time.frac[19:0] : 1'b0;
   assign cmp_diff      = now_win + ~cmp_win_r + WIN_W'(now_win_carry);
   assign cmp_armed     = (tgt_r == TGT_ARMED) | fall_armed_r;
-  assign kill          = i_step | i_stop | late;
+  assign kill          = i_step | i_stop | i_stop_keep_check | late;
   assign hit           = cmp_armed & ~cmp_diff[WIN_W-1] & ~kill;
   assign rise_hit      = hit & ~fall_armed_r;
   assign fall_hit      = hit & fall_armed_r;
@@ -201,6 +206,8 @@ module odc_sync_chan
     discard_nxt    = discard_r;
     stale_nxt      = stale_r;
     fresh_nxt      = fresh_r;
+    step_check_nxt = step_check_r;
+    report_nxt     = report_r;
     target_nxt     = target_r;
     job_d_nxt      = job_d_r;
     fall_win_nxt   = fall_win_r;
@@ -234,7 +241,11 @@ module odc_sync_chan
       discard_nxt = 1'b0;
       stale_nxt   = 1'b0;
     end
-    if (check_ok && !i_res.flag[0]) begin
+    if (check_ok) begin
+      step_check_nxt = 1'b0;
+      report_nxt     = 1'b0;
+    end
+    if (check_ok && !i_res.flag[0] && !report_r) begin
       tgt_nxt = i_res.flag[1] ? TGT_READY : TGT_WAIT;
       if (fresh_r) begin
         new_target = 1'b1;
@@ -311,30 +322,48 @@ module odc_sync_chan
       if (i_single && (tgt_r == TGT_NONE) && !need_r) begin
         run_nxt = 1'b0;
       end
+      if (tgt_nxt == TGT_JOB) begin
+        step_check_nxt = 1'b1;
+      end
     end
 
-    // Stop, by command or on a late target
-    if (i_stop || late) begin
+    // Stop, by command or on a late target. A stop that keeps the check lets
+    // the check that a step requested finish, only to report a late target.
+    if (i_stop || i_stop_keep_check || late) begin
       run_nxt        = 1'b0;
       tgt_nxt        = TGT_NONE;
       fall_armed_nxt = 1'b0;
       high_nxt       = 1'b0;
-      need_nxt       = 1'b0;
-      stale_nxt      = 1'b0;
-      req_nxt        = req_r & ~i_gnt;
-      if ((req_r || busy_r) && !res_last) begin
-        discard_nxt = 1'b1;
+      if (i_stop_keep_check && !i_stop && !late && step_check_nxt) begin
+        report_nxt = 1'b1;
+      end else begin
+        need_nxt       = 1'b0;
+        stale_nxt      = 1'b0;
+        step_check_nxt = 1'b0;
+        report_nxt     = 1'b0;
+        req_nxt        = req_r & ~i_gnt;
+        if ((req_r || busy_r) && !res_last) begin
+          discard_nxt = 1'b1;
+        end
       end
     end
 
-    // Load a new target and check it
+    // Load a new target and check it, after a reported check is dropped
     if (i_load) begin
-      run_nxt    = 1'b1;
-      target_nxt = i_load_target;
-      tgt_nxt    = TGT_JOB;
-      need_nxt   = 1'b1;
-      kind_nxt   = i_load_adv ? JOB_ADVANCE : JOB_CHECK;
-      fresh_nxt  = ~i_load_adv;
+      if (report_r) begin
+        req_nxt = req_r & ~i_gnt;
+        if ((req_r || busy_r) && !res_last) begin
+          discard_nxt = 1'b1;
+        end
+      end
+      step_check_nxt = 1'b0;
+      report_nxt     = 1'b0;
+      run_nxt        = 1'b1;
+      target_nxt     = i_load_target;
+      tgt_nxt        = TGT_JOB;
+      need_nxt       = 1'b1;
+      kind_nxt       = i_load_adv ? JOB_ADVANCE : JOB_CHECK;
+      fresh_nxt      = ~i_load_adv;
     end
   end
 
@@ -351,6 +380,8 @@ module odc_sync_chan
       discard_r    <= 1'b0;
       stale_r      <= 1'b0;
       fresh_r      <= 1'b0;
+      step_check_r <= 1'b0;
+      report_r     <= 1'b0;
       // Reset the target too, because the NEXT registers show it
       target_r     <= '0;
     end else begin
@@ -365,6 +396,8 @@ module odc_sync_chan
       discard_r    <= discard_nxt;
       stale_r      <= stale_nxt;
       fresh_r      <= fresh_nxt;
+      step_check_r <= step_check_nxt;
+      report_r     <= report_nxt;
       target_r     <= target_nxt;
     end
   end
@@ -546,6 +579,17 @@ module odc_sync_chan
     codes_zero_without_fine :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fine == 4'h0);
   end
+
+  // A target beyond the window stays ahead by the re-check interval less four
+  // sequencer budgets, so it is checked again long before the guard interval
+  localparam logic signed [NS_W-1:0] WAIT_AHEAD_NS = NS_W'((1 << SYNC_RECHECK_BIT) - 4 * SEQ_BUDGET);
+  logic signed [NS_W-1:0] sva_ahead;
+
+  assign sva_ahead = target_r - i_time.ns;
+
+  wait_target_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tgt_r == TGT_WAIT) && !i_step |-> sva_ahead >= WAIT_AHEAD_NS);
 
   request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_gnt |=> req_r);

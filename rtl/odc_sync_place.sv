@@ -31,6 +31,7 @@ module odc_sync_place #(
   logic                    up;
   logic        [      4:0] index;
   logic signed [ERR_W-1:0] err_new;
+  logic                    last_code;
 
   logic signed [ERR_W-1:0] err_rise_r;
   logic signed [ERR_W-1:0] err_fall_r;
@@ -51,20 +52,23 @@ module odc_sync_place #(
     end
   end
 
-  assign phase    = 5'(fold - 6'(carry) * 6'(STEP));
-  assign grid     = {1'b0, pos_hi} + {3'b000, carry};
+  assign phase     = 5'(fold - 6'(carry) * 6'(STEP));
+  assign grid      = {1'b0, pos_hi} + {3'b000, carry};
 
   // Choose floor or floor plus one step
-  assign err_prev = i_fall ? err_fall_r : err_rise_r;
-  assign err_sum  = (ERR_W + 1)'(err_prev) + $signed({2'b00, phase});
-  assign up       = (grid == '0) | (err_sum > (ERR_W + 1)'(HALF));
-  assign index    = grid - 5'd1 + {4'b0000, up};
-  assign err_new  = up ? ERR_W'(STEP) - $signed({1'b0, phase}) : -$signed({1'b0, phase});
+  assign err_prev  = i_fall ? err_fall_r : err_rise_r;
+  assign err_sum   = (ERR_W + 1)'(err_prev) + $signed({2'b00, phase});
+  assign up        = (grid == '0) | (err_sum > (ERR_W + 1)'(HALF));
+  assign index     = grid - 5'd1 + {4'b0000, up};
+  assign err_new   = up ? ERR_W'(STEP) - $signed({1'b0, phase}) : -$signed({1'b0, phase});
 
-  assign o_valid  = i_valid & (index != 5'(LAST_CODE));
-  assign o_defer  = i_valid & (index == 5'(LAST_CODE));
-  assign o_code   = index[3:0];
-  assign o_fall   = i_fall;
+  // Code 16 takes the last grid point and a step up. Test for that directly,
+  // because the index sum is too late for the output path.
+  assign last_code = (grid == 5'(LAST_CODE)) & up;
+  assign o_valid   = i_valid & ~last_code;
+  assign o_defer   = i_valid & last_code;
+  assign o_code    = index[3:0];
+  assign o_fall    = i_fall;
 
   // Keep the last placement error of each edge type
   always_ff @(posedge i_clk) begin
@@ -84,6 +88,10 @@ module odc_sync_place #(
   position_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (i_pos >= POS_W'(29)) && (i_pos <= POS_W'(509)));
+
+  last_code_is_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> last_code == (index == 5'(LAST_CODE)));
 
   phase_below_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module fv_sync_chan
     input logic                     i_load,
     input logic        [       5:0] i_load_ahead,
     input logic                     i_stop,
+    input logic                     i_stop_keep,
     input logic                     i_ack,
     input logic        [       1:0] i_mode,
     input logic        [       5:0] i_cycle_extra,
@@ -85,6 +86,7 @@ module fv_sync_chan
       .i_load_target(time_r.ns + NS_W'(i_load_ahead)),
       .i_load_adv   (1'b0),
       .i_stop       (i_stop),
+      .i_stop_keep_check(i_stop_keep),
       .i_auto_adv   (mode_r != 2'd1),
       .i_single     (mode_r == 2'd1),
       .i_ack_mode   (mode_r == 2'd2),
@@ -174,7 +176,7 @@ module fv_sync_chan
   // Inputs as the parent drives them
   always_comb begin
     if (init_r) assume (!i_rst_n);
-    if (i_load) assume (!running && !i_stop);
+    if (i_load) assume (!running && !i_stop && !i_stop_keep);
   end
 
   // Track steps and the first check granted after them
@@ -221,7 +223,8 @@ module fv_sync_chan
       if (u_dut.rise_hit) assert (u_dut.tgt_r == 3'd4);
 
       // Without fine codes the rise is at the first clock with time >= target
-      if (!FINE_EN && (u_dut.tgt_r == 3'd4) && !u_dut.fall_armed_r && !step_r && !i_stop) begin
+      if (!FINE_EN && (u_dut.tgt_r == 3'd4) && !u_dut.fall_armed_r && !step_r && !i_stop &&
+          !i_stop_keep) begin
         assert (u_dut.rise_hit == !time_since_target[NS_W-1]);
       end
 

@@ -3,6 +3,9 @@ coarse
 fine
 reach
 place
+recheck
+recheck_fine
+recheck_reach
 
 [options]
 coarse: mode bmc
@@ -12,12 +15,21 @@ fine: depth 20
 reach: mode cover
 reach: depth 20
 place: mode prove
+recheck: mode prove
+recheck: depth 4
+recheck_fine: mode prove
+recheck_fine: depth 4
+recheck_reach: mode cover
+recheck_reach: depth 12
 
 [engines]
 coarse: smtbmc bitwuzla
 fine: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 place: abc pdr
+recheck: smtbmc bitwuzla
+recheck_fine: smtbmc bitwuzla
+recheck_reach: smtbmc bitwuzla
 
 [script]
 coarse: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
@@ -28,6 +40,12 @@ fine: prep -top fv_sync_chan
 reach: prep -top fv_sync_chan
 place: read_slang -DSYNTHESIS odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
+recheck: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
+recheck_fine: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
+recheck_reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
+recheck: prep -top fv_sync_recheck
+recheck_fine: prep -top fv_sync_recheck
+recheck_reach: prep -top fv_sync_recheck
 
 [files]
 ../../../rtl/odc_pkg.sv
@@ -35,3 +53,4 @@ place: prep -top fv_sync_place
 ../../../rtl/odc_sync_chan.sv
 fv_sync_chan.sv
 fv_sync_place.sv
+fv_sync_recheck.sv

@@ -978,6 +978,31 @@ module tb_sync;
     end_test("steps_inside_window", e);
   endtask
 
+  // A step past both pending targets: each check reports its own late target,
+  // whichever ends first, so repeat it for both orders of the random results
+  task automatic t_step_both_late();
+    int e;
+    longint start;
+    begin_test("step_both_late", e);
+    for (int run = 0; run < 8; run++) begin
+      clear_status();
+      start = now_ns() + 6000;
+      configure(start, 15_000, 2000, 4000, 1);
+      activate(MODE_CYCLIC, 1, start, 15_000, 2000, 4000, 1);
+      wait_ns(start - now_ns() - 5000 + 100 * run);
+      step_delta_ns = 12_000;
+      step_pending  = 1'b1;
+      wait_cycles(150);
+      check(status_now() [10] == 1, "LATE0 after a step past both targets");
+      check(status_now() [11] == 1, "LATE1 after a step past both targets");
+      check(status_now() [1:0] == 2'b00, "both outputs stopped");
+      check(ref0.lates == 1 && ref1.lates == 1, "reference saw both late targets");
+      deactivate();
+    end
+    clear_status();
+    end_test("step_both_late", e);
+  endtask
+
   // Steps that move the target beyond the window and back
   task automatic t_steps_beyond();
     int e;
@@ -1116,6 +1141,7 @@ module tb_sync;
     if (SYNC1_EN) begin
       t_sync1("sync1_shift", 1500, 1);
       t_sync1("sync1_multiple", 0, 3);
+      t_step_both_late();
     end
     t_reset_mid_pulse();
     t_jitter();
