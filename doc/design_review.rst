@@ -35,7 +35,12 @@ says so.
      - High
      - The servo applies trim = -(P + I). A positive trim makes the node
        faster.
-     - Not built yet: servo unit test and top-level lock test
+     - ``servo_sign_def`` and ``_min`` (a lone positive difference from rest
+       moves the trim down and a negative one up, eight cases),
+       ``servo_unit_s1`` to ``_s3``, the servo proof (``make formal``,
+       k-induction at depth 16: from rest a lone positive difference never
+       moves the trim up, and moves it down when P + I' > 0). The lock from
+       1 µs at the top level is not part of these tests
    * - DR-3
      - Placing each SYNC edge alone on the fine grid turns a 0.002-step change
        of the ideal period into a two-step change of the placed period
@@ -69,14 +74,25 @@ says so.
      - Medium
      - The applied trim moves toward the host trim by at most the slew limit
        per free-run interval, and no path changes the trim by more.
-     - Not built yet: monitor unit test and an assertion on every trim change
+     - ``servo_freerun_def`` and ``_min`` (host trim writes in free-run,
+       every ``TRIM`` read held to the slew limit per interval and to the
+       model, the time compared bit-exact), ``servo_unit_s1`` to ``_s3``
+       (moves), the servo proof (every change of the trim within the slew
+       limit of its write) and the assertion ``a_slew_limit`` in every
+       simulation
    * - DR-7
      - Right-shift gains alone give 0.001 per cycle, so 1 µs of error is still
        300 ns after 400 cycles, and a left shift of a large error wraps.
      - Medium
      - Signed shift counts from -16 to +15, saturation instead of wrap,
        18-bit or wider slew limits and starting gains in the specification.
-     - Not built yet: servo unit tests, NumPy loop comparison, lock test
+     - ``servo_unit_s1`` to ``_s3`` (shift counts from -16 to +15 with the
+       largest differences, saturation, clamp and slew), ``servo_gains_def``
+       and ``_min`` (both ends of the gain range in acquire and track,
+       ``TIME_DIFF`` saturated both ways), the servo proof (trim within
+       ±4,026,531 and within a clamp it was inside, integrator bound,
+       anti-windup). The NumPy loop comparison and the lock from 1 µs are not
+       part of these tests
    * - DR-8
      - Comparing the sum in the clock it is formed puts two carry chains in
        one stage (about 2.5 ns), and the recount reaches 42 of 42 clocks.
@@ -106,8 +122,11 @@ says so.
      - Medium
      - A step enters acquire only on a node with the servo enabled that is not
        the reference. Otherwise the monitor stays in or returns to free-run.
-     - Not built yet: the rule is in the specification, section Drift servo
-       and monitor, and the case is in the monitor's test plan
+     - ``servo_dr11_def``, ``_min`` and ``_noholdover`` (a reference node and
+       a follower with the servo disabled, each given a time load, an offset
+       write and a difference, stay in free-run past ``REF_TIMEOUT``), the
+       monitor assertions ``a_step_not_holdover`` and ``a_ctrl_free`` in
+       every simulation
    * - DR-12
      - A host step in mid-frame lets a time difference formed from the frame's
        old start-of-frame time reach the servo, and a loop difference whose
@@ -123,7 +142,10 @@ says so.
      - Medium
      - Targets beyond the window are re-checked at every change of ns[18],
        every 262,144 ns.
-     - ``sync_window_def`` and ``_min`` (a far start and a cycle longer than the window, armed by the re-check). The 1 ms case over 8,192 cycles is not run
+     - SYNC proofs ``recheck`` and ``recheck_fine`` (unbounded, a waiting
+       target stays at least 261,976 ns ahead, with any steps, loads and
+       sequencer delays within the budget) and the same property as an
+       assertion in every simulation, ``sync_window_edge_def`` and ``_min`` (a 1 ms cycle with a target 10 ns after a change of ns[19], one 10 ns after a change of ns[18] alone, and a start 10 ns after a change of ns[18], each armed in time by the re-check), ``sync_window_def`` and ``_min`` (a far start and a cycle longer than the window). A run over 8,192 cycles of 1 ms is not made, because the directed cases place the target on the boundary
    * - DR-14
      - Receive times that already contain the offset make a restarted master
        write offset 0, and the node steps back by the old offset.

@@ -20,8 +20,11 @@ there is only one reset. While ``i_rst_n`` is low the block does the following:
 
 * ``o_pready`` is low, so no APB transfer completes.
 * Start-of-frame, datagram byte and LATCH inputs are ignored.
-* ``o_sync0``, ``o_sync1``, their fine codes, ``o_dg_rvalid`` and ``o_irq``
-  are low.
+* ``o_sync0``, ``o_sync1``, their fine codes and ``o_dg_rvalid`` are low
+  from the first edge that samples ``i_rst_n`` low. They are registers, so in
+  the clock before that edge, the first clock of reset, they still show normal
+  operation (for example the read byte of a strobe sampled four edges before).
+* ``o_irq`` is low in every clock of reset, the first one included.
 
 In the first clock after ``i_rst_n`` returns high, every input is taken as
 usual. An APB setup phase in that clock completes normally. The datagram engine
@@ -69,8 +72,10 @@ The latency is counted in nominal ticks, so a trimmed clock adds at most
 
 For a converter model this means: an event at system time t, measured on the
 node's own time scale, is sampled at the first edge E for which
-time(E) - LATENCY * 1.875 ns > t, with c = floor((time(E) - LATENCY * 1.875 ns - t)
-/ 117.1875 ps), limited to 15.
+time(E) - LATENCY * 1.875 ns >= t, with c = floor((time(E) - LATENCY * 1.875 ns - t)
+/ 117.1875 ps), limited to 15. An event exactly on a fine-step boundary takes
+the higher code, and one exactly LATENCY ticks before an edge is sampled at
+that edge with code 0.
 
 Ports
 -----
@@ -181,8 +186,8 @@ address, the read and write flags and the written byte. The addresses are those
 of the register map, so a datagram sees the same registers as the host. A read
 returns ``o_dg_rvalid`` high with ``o_dg_rdata`` exactly ``DG_RD_LATENCY``
 (4) clocks after the strobe. The engine accepts a strobe on every clock. The
-frame ends with ``i_dg_frame_end``, a one-clock strobe that never comes with a
-byte strobe, carrying the frame's status on ``i_dg_frame_ok``.
+frame ends with ``i_dg_frame_end``, a one-clock strobe that carries the frame's
+status on ``i_dg_frame_ok`` and can come with the frame's last byte strobe.
 
 The frame-processing unit must keep the following spacing, which the
 sequencer's schedule relies on (section `Arithmetic sequencer`_). The block
@@ -232,7 +237,7 @@ Build parameters
    * - ``FINE_EN``
      - 1
      - 0
-     - Fine codes on the SYNC outputs
+     - Fine codes on the SYNC outputs and LATCH inputs
    * - ``HOLDOVER_EN``
      - 1
      - 0
@@ -272,6 +277,12 @@ Fixed constants
    * - ``TRIM_CLAMP_MAX``
      - 4,026,531
      - Largest trim magnitude (500 ppm of the tick)
+   * - ``SERVO_LATENCY``
+     - 8 clocks
+     - Applied time difference to its trim at the time base
+   * - ``SERVO_SPACING``
+     - 6 clocks
+     - Closest applied differences that both update the trim
 
 .. include:: spec/host.rst
 

@@ -14,8 +14,9 @@
      - `Time base`_, subsection Colliding requests
    * - Every sequencer source requesting in one clock
      - `Arithmetic sequencer`_, subsection Scheduling
-   * - A start of frame against the conversion of its own slot, and an arm
-       against a capture or a conversion in progress
+   * - A start of frame against the conversion of its own slot, an arm
+       against a capture or a conversion in progress, and a further datagram
+       arm of an armed frame against a pending host arm
      - `Port receive latches`_, subsections Arming and Busy slots and lost
        arms
    * - A step against an open frame or a receive-time measurement
@@ -23,11 +24,24 @@
        `Port receive latches`_, subsection Steps during a
        measurement
    * - A datagram that reads and writes system time, or reads and writes one
-       register
-     - `Time-datagram engine`_, subsections Reference writes and Reads of
+       register, a frame that writes ``OFFSET`` and makes a reference write,
+       and a read of system time between reads of one register group
+     - `Time-datagram engine`_, subsections Requests that meet and Reads of
        other registers
+   * - A frame end in the clock of a port-0 start of frame
+     - `Time-datagram engine`_, subsection Frame context
+   * - A frame end in the clock of a byte strobe, and the byte's access
+       against the commits of the frame end
+     - `Time-datagram engine`_, subsection Register path accesses
+   * - A host transfer whose setup or access phase falls in a clock of reset
+     - `Host interface`_, subsection Reset
    * - A SYNC start time rewritten during activation, an update and an
-       acknowledge in one clock, a step during activation
+       acknowledge in one clock, a step during activation, a step that makes
+       both targets late or lands at a compare hit
      - `SYNC generator`_, subsection Requests that meet
    * - An interrupt event and a clear of the same status bit in one clock
      - `Host interface`_, subsection Requests that meet
+   * - A LATCH edge against its slot's conversion, edges of both inputs in one
+       clock, an arm, mode change, step or host read against an edge or a
+       conversion
+     - `LATCH unit`_, subsection Events that meet

@@ -20,7 +20,8 @@ not counted. A frame end outside a frame is ignored.
 A port-0 start of frame while a frame is open aborts the open frame. Its staged
 writes and its reference write are discarded, and the sticky bit ABORT is set.
 A frame end in the same clock as a port-0 start of frame is treated the same
-way.
+way. It counts as part of the abort and not as a frame end, so it does not set
+SPACING.
 
 The compensated time of a frame is ``JOB_FRAME`` result ``sel1``, computed when
 the frame opens (section `Port receive latches`_):
@@ -87,7 +88,9 @@ A positive difference means that this node is ahead of the reference. If
 ``TIME_DIFF`` as signed ``{ns[23:0], frac[7:0]}``. Otherwise ``TIME_DIFF``
 saturates to 0x8000_0000 or 0x7FFF_FFFF and the sticky bit RANGE is set.
 
-Every new ``TIME_DIFF`` raises ``o_irq_tdiff`` for one clock. When
+The result arrives in the clock after the sequencer delivers ``JOB_TDIFF``
+``sel0``. In that clock every new ``TIME_DIFF`` raises ``o_irq_tdiff`` for one
+clock, and ``TIME_DIFF`` takes the new value at its end. When
 ``CTRL.reference`` is 0 in the clock the result arrives, ``o_tdiff_valid`` is
 high in that same clock as ``o_irq_tdiff`` with ``o_tdiff`` equal to the new
 ``TIME_DIFF``, and the servo uses it, saturated values included. A reference node
@@ -105,7 +108,7 @@ A difference is dropped, without writing ``TIME_DIFF``, in these cases:
    * - The frame is aborted by a port-0 start of frame
      - ABORT
    * - A step strobe in any clock from the frame's port-0 start of frame to the
-       clock of the difference result
+       clock in which the result arrives
      - STALE
    * - The frame has no compensated time at its end
      - NOT_READY
@@ -140,7 +143,9 @@ snapshot of the register's 8-byte group (the address with bits [2:0] cleared).
 The first read byte of a group in a frame reads the whole group on the path two
 clocks after its strobe. Later read bytes of the same group return the
 snapshot, as long as no other group was read in between. A read of another group
-replaces the snapshot, and the next port-0 start of frame clears it. A datagram
+replaces the snapshot, and the next port-0 start of frame clears it. Reads of
+system time (0x020 to 0x027) come from the compensated time and leave the
+snapshot as it is, so later reads of the group still return it. A datagram
 that reads and writes one register therefore returns the value held before the
 datagram. Unmapped addresses read as 0. When a byte reads and writes
 ``RX_ARM``, its read and its arm go out as one access, and the read sees the
@@ -186,9 +191,18 @@ byte strobe or the frame end is sampled.
 
 No other strobe or frame end uses the path. Reads of system time, reads served
 from the snapshot, staged writes, ignored writes, strobes outside a frame and bad
-frame ends make no access. The byte interface never presents a byte strobe with
-the frame end. If it does, a byte that makes an access takes the clock, and a
-commit that would compete in that clock is not made.
+frame ends make no access.
+
+The frame end can come in the same clock as the last byte strobe of the frame.
+That byte belongs to the frame and counts toward the frame end like every
+earlier byte. A system-time byte joins the reference write that the frame end
+decides on, and a ``DELAY`` or ``OFFSET`` byte is staged and committed with the
+others. When that byte makes an access (a group read or an ``RX_ARM`` write),
+the access competes in clock n + 1 as the table gives, and each commit of the
+frame end competes one clock later than the table gives. The ``DELAY`` commit,
+or the ``OFFSET`` commit without ``DELAY`` bytes, then competes in clock n + 2,
+and the ``OFFSET`` commit after a ``DELAY`` commit in clock n + 3. No status bit
+is set for this.
 
 Offset and delay
 ~~~~~~~~~~~~~~~~
@@ -323,6 +337,12 @@ Requests that meet
    * - A datagram that reads and writes ``OFFSET`` or ``DELAY``
      - The read returns the register before the datagram. The write commits at
        the good frame end
+   * - A frame that writes ``OFFSET`` and makes a reference write
+     - The difference is computed before the frame's own offset step lands,
+       so it is written to ``TIME_DIFF`` and used, and STALE is not set. The
+       engine requests ``JOB_TDIFF`` at the frame end, before the commit
+       changes ``OFFSET``, and the round-robin order serves it ahead of
+       ``JOB_OFS``. The offset step then lands as usual
    * - A port-0 start of frame before the frame end (abort)
      - Staged writes and the difference are discarded, ABORT is set, the new
        frame opens
@@ -334,6 +354,8 @@ Reset
 ~~~~~
 
 Reset clears the registers, the frame context, the snapshot and the read
-pipeline, so no ``o_dg_rvalid`` follows a strobe taken before or during reset.
+pipeline. A strobe sampled four edges before the first edge that samples
+``i_rst_n`` low still returns its byte in the first clock of reset, and no
+later strobe taken before or during reset returns one.
 The offset in force returns to zero with ``OFFSET``, so reset requests no
 offset step.

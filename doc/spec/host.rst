@@ -292,6 +292,10 @@ register.
      - The second low word and its strobes replace the first.
    * - Low of A, then reads, 32-bit writes or datagram accesses, high of A
      - The accesses between leave the staging alone. A receives both words.
+   * - Low of A, high of A with every strobe low
+     - One access to A with the staged low word and its strobes and no
+       high-word byte. The staging is empty afterwards. For ``LOAD`` and
+       ``STEP`` the access requests nothing (section `Time base`_).
 
 A read-only 64-bit register is staged in the same way, so a low-word write to
 it can displace a pending low word of another register. A reset empties the
@@ -459,7 +463,9 @@ after reset completes normally, in three clocks.
 A transfer that is still in its access phase when reset is asserted is not
 completed during reset. The host port takes it up again in the first clock after
 reset, as if that clock were its setup phase, and completes it two clocks later.
-A write of such a transfer lands after reset.
+A write of such a transfer lands after reset. The same holds for a transfer
+whose setup phase falls in a clock of reset, the first and the last one
+included: it completes at the edge that ends the second clock after reset.
 
 Register map
 ~~~~~~~~~~~~

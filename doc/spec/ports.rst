@@ -62,9 +62,11 @@ frame that this start of frame opens.
 
 The arm acts in the clock in which its write reaches the unit on the register
 path. A datagram arm is forwarded at its byte (section `Time-datagram engine`_),
-so the frame being armed is the one carrying the byte. Every further datagram
-byte of ``RX_ARM`` in the same frame finds the measurement running for the
-current frame and has no effect.
+so the frame being armed is the one carrying the byte. Once a measurement has
+started on the current frame, by a datagram arm or by a host arm at its start
+of frame, every further datagram byte of ``RX_ARM`` in that frame has no
+effect. This holds while the measurement runs and after it has completed, and
+a pending host arm stays pending.
 
 When a measurement starts, ``RX_STATUS`` bits DONE, INVALID, VALID and
 LOOP_RANGE are cleared, and ``RX_ARM`` bit ARMED is set. A port-0 value that is

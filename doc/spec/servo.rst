@@ -454,7 +454,8 @@ missing, malformed or empty.
 
 For the states, a gap between two updates longer than ``REF_TIMEOUT`` clocks
 of the follower counts as a lost reference. Within 64 clocks of that length
-either outcome is accepted, and the recorded state decides.
+either outcome is accepted, and the recorded state decides. The first recorded
+update follows free-run, or a step from it, so it starts from I = -trim.
 
 In the replay, m is the number of updates since the last start from
 I = -trim whose integral shift count was negative. A product e * 2^n is exact

@@ -117,7 +117,7 @@ SYNC1 starts only together with SYNC0. A write with ACT0 set while SYNC0 runs
 changes nothing but the stored MODE, which takes effect at the next
 activation, and its ACT1 is ignored unless it is clear. A write with ACT0 clear
 deactivates both outputs, and a write with ACT1 clear deactivates SYNC1. A
-deactivated output is low from the next clock.
+deactivated output is low from the next clock, with code 0.
 
 The first targets are checked like every other (see `Targets and the window`_).
 If the start, or with SYNC1 the start plus the shift, is late, the activation
@@ -135,8 +135,11 @@ Modes
      - A pulse of the active width at every target. The next target is the
        previous one plus the active cycle time.
    * - Single-shot
-     - One pulse at the start time. SYNC0 stops when its falling edge is
-       scheduled, and the cycle time is not used.
+     - One pulse at the start time, and the cycle time is not used. SYNC0
+       stops in the clock of its falling compare hit (`Edge timing`_), so ACT0
+       and status bit 0 read zero from the next clock while the output falls
+       at its placed edge. A deactivation before that clock drops the output
+       at once, and one after it changes nothing.
    * - Acknowledged
      - Each pulse rises at its target and stays high until you write ACK0
        (ACK1 for SYNC1). A target that is reached while the output is still
@@ -156,9 +159,15 @@ target (a rising edge, or an overrun in acknowledged mode) the generator checks
 the shadow cycle, width, shift and divider with the active mode. If the check
 passes they become active, and the next target is computed with the new cycle,
 so a period only changes at a cycle boundary. The pulse that starts at that
-target keeps the old width. If the check fails, CFG_ERR is set and the old
-settings stay. Either way the pending flag clears. An UPDATE written in the
-clock of a SYNC0 target applies at the following target.
+target keeps the old width, and so does its SYNC1 pulse, with the old shift.
+The check therefore also refuses a new cycle that leaves no room for these
+pulses: in cyclic and acknowledged mode, one below the active width plus
+256 ns, or with SYNC1 on below the active width plus the active shift plus
+352 ns (w as in `Refused configurations`_). If the check fails, CFG_ERR is set
+and the old settings stay. Either way the pending flag clears. An UPDATE
+written in the clock of a SYNC0 target applies at the following target. A
+pending update is dropped when SYNC0 stops, by a deactivation, a late target
+or the end of a single-shot pulse.
 
 SYNC1
 ~~~~~
@@ -178,9 +187,14 @@ the active mode and width, and it is acknowledged with ACK1. Its first target
 is the start plus the shift, requested together with the first SYNC0 check.
 Later bases are taken when their SYNC0 target has passed its check, and SYNC1
 takes a new base only after its previous target has fired. A base that is still
-waiting when the next one arrives is replaced by it. In single-shot mode
-SYNC1 makes one pulse at the start time plus the shift, and it stops after that
-pulse even when SYNC0 has already stopped.
+waiting when the next one arrives is replaced by it. Each SYNC1 target is
+computed with the shift and width that are active when SYNC1 takes its base.
+In single-shot mode SYNC1 makes one pulse at the start time plus the shift, and
+it stops after that pulse even when SYNC0 has already stopped. If SYNC0 is
+activated again with ACT1 before then, SYNC1 is not started again. It keeps its
+placement errors e, a pulse in progress ends at its own falling target, a
+target of the earlier activation that has not risen yet is dropped, and SYNC1
+then takes the bases of the new activation.
 
 Targets and the window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -215,6 +229,12 @@ neither has an earlier job in flight, so they take the same d and SYNC1 is late
 only when SYNC0 is. A later SYNC1 request can follow its SYNC0 target by up to
 one sequencer budget, and the SYNC1 refusal rule below leaves room for that.
 
+The clock in which d is taken does not show at the ports. For the activation
+it lies within ``SEQ_BUDGET`` + 2 clocks after the clock in which the
+activating write is on the register path. A start less than 256 ns ahead of the
+time of that clock is always late, one more than 256 ns plus 82.5 ns ahead
+(44 ticks) never is, and in between either outcome is allowed.
+
 The check has three outcomes:
 
 * Late, R < ``SYNC_GUARD_NS`` (256 ns): the output stops. For the first target
@@ -222,9 +242,9 @@ The check has three outcomes:
   target stops SYNC1 too.
 * In the window, not late and R < 2^19 ns: the compare is armed.
 * Beyond the window: the target is checked again (mode[0] = 1, d = the new
-  time) after each change of system-time bit ns[18], every 262,144 ns. Because
-  R falls by about that much between checks, the target is armed at least
-  262 us ahead.
+  time) after each change of system-time bit ns[18], every 262,144 ns. Until
+  then the target stays at least 2^18 ns less four sequencer budgets
+  (261,976 ns) ahead, so the check of a waiting target is never late.
 
 Each output has one compare. It compares the window {ns[19:0], frac[31:20]}
 of the time with the armed target as a signed 32-bit difference, which is
@@ -309,12 +329,25 @@ placement stage is dropped, and an output that is high falls at the end of
 that clock with code 0. No rising edge happens in that clock. A pulse that a
 step cut short is not resumed, and in single-shot mode the output stops.
 
+A compare that would hit in the clock of the strobe is disarmed and does not
+count, so its target is checked again. A rising edge whose compare hit came in
+an earlier clock, but whose output change would come in the clock of the
+strobe or later, is dropped. It makes no pulse and no ``IRQ_SYNC0``
+(``IRQ_SYNC1``), and its target counts as taken, so the output goes on to the
+next target.
+
 Each output then checks its pending target again from the new time: the target
 that was armed or waiting, or, after a rising edge, the next target (computed
 first if its request had not finished). Only that check can arm the compare
 again or declare the target late. A backward step therefore delays the edges
 to the same system-time targets, and a forward step past a target stops the
 output with LATE0 (LATE1).
+
+Each of the two checks sets the bit of its own output when its target is late,
+whichever of them ends first. A late SYNC0 target stops SYNC1 too, but the
+SYNC1 check that the step requested still ends and sets LATE1 if the SYNC1
+target is late. A step that passes both pending targets therefore sets LATE0
+and LATE1.
 
 Refused configurations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -350,7 +383,10 @@ Requests that meet
      - The output drops, and the target counts as an overrun.
    * - Step while the activation check is in flight
      - The check is repeated from the new time. A late start then sets
-       START_LATE.
+       START_LATE or LATE0, exactly one of them. Which one depends on the
+       progress of the check, which the ports do not show. A step that lands
+       more than ``SEQ_BUDGET`` + 2 clocks after the activating write's
+       register-path clock sets LATE0
    * - Step in the clock of a check result
      - The result is stale and the check is repeated.
    * - Step in the clock of a deactivation
@@ -364,6 +400,10 @@ Requests that meet
        its result ignored.
    * - ACT1 set while SYNC0 runs
      - Ignored. SYNC1 starts only with an activation of SYNC0.
+   * - A step that makes both pending targets late
+     - LATE0 and LATE1 are both set (subsection Steps)
+   * - A step in the clock of a compare hit or of the edge it places
+     - Subsection Steps gives which target is then pending
 
 Reset
 ~~~~~
