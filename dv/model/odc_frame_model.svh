@@ -116,6 +116,17 @@ class odc_frame_model;
   localparam int JOB_MARGIN = SEQ_BUDGET + 6;
   localparam int PATH_MARGIN = 4;
 
+  // Clocks after a sampling edge before which a job result cannot exist yet:
+  // the compensated time (fifth result of the frame job), the last frame-job
+  // result and the last result of a port conversion, each granted at the
+  // earliest in the clock after the edge
+  localparam int COMP_MIN = 6;
+  localparam int FRAME_JOB_MIN = 8;
+  localparam int PORT_CONV_MIN = 6;
+
+  // Byte-interface spacing, in clocks
+  localparam int SPACING_MIN = 42;
+
   // Datagram engine registers
   logic            [         31:0] delay;
   logic            [         63:0] offset;
@@ -150,6 +161,13 @@ class odc_frame_model;
   bit                              frame_seen;
   bit                              frame_open;
   longint unsigned                 frame_sof_edge;
+  longint unsigned                 dg_sof_edge;
+  bit                              frame_comp_valid;
+  bit                              frame_armed;
+  bit                              end_seen;
+  longint unsigned                 last_end_edge;
+  longint unsigned                 conv_busy_until;
+  longint unsigned                 conv_maybe_until;
   ts_t                             frame_t0;
   ts_t                             frame_comp;
   ts_t                             frame_local;
@@ -238,6 +256,13 @@ class odc_frame_model;
     frame_seen = 1'b0;
     frame_open = 1'b0;
     frame_sof_edge = 0;
+    dg_sof_edge = 0;
+    frame_comp_valid = 1'b0;
+    frame_armed = 1'b0;
+    end_seen = 1'b0;
+    last_end_edge = 0;
+    conv_busy_until = 0;
+    conv_maybe_until = 0;
     frame_t0 = '0;
     frame_comp = '0;
     frame_local = '0;
@@ -485,6 +510,25 @@ class odc_frame_model;
   // Port-0 start of frame sampled at an edge; a frame end in the same clock
   // counts as the abort that the start of frame causes
   function void sof0(longint unsigned at_edge, ts_t raw, logic [3:0] code);
+    if (end_seen && at_edge < last_end_edge + SPACING_MIN) dg_error(1, at_edge);
+
+    // A start of frame during the previous frame job: the datagram engine
+    // opens a frame without a compensated time, the latches ignore it
+    if (frame_seen && at_edge < frame_sof_edge + FRAME_JOB_MIN) begin
+      dg_error(1, at_edge);
+      rx_overrun = 1'b1;
+      unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
+      if (frame_open) dg_error(3, at_edge);
+      frame_open = 1'b1;
+      dg_sof_edge = at_edge;
+      frame_comp_valid = 1'b0;
+      clear_stage();
+      return;
+    end
+    if (frame_seen && at_edge < frame_sof_edge + JOB_MARGIN)
+      $error("frame model: start of frame %0d clocks after the previous one is not decided",
+             at_edge - frame_sof_edge);
+
     // Close the running measurement with the ports that never came back
     if (meas_armed && meas_frame == frame_count) complete(at_edge);
 
@@ -495,14 +539,22 @@ class odc_frame_model;
     frame_open = 1'b1;
     frame_count++;
     frame_sof_edge = at_edge;
+    dg_sof_edge = at_edge;
+    frame_comp_valid = 1'b1;
+    frame_armed = 1'b0;
     frame_job(raw, code, delay, offset_in_force, frame_t0, frame_comp, frame_local);
     clear_stage();
     foreach (hold_valid[k]) hold_valid[k] = 1'b0;
 
-    // Start a pending host arm on this frame
+    // Start a pending host arm on this frame, unless conversions of the
+    // previous measurement still run
     if (host_pending) begin
-      host_pending = 1'b0;
-      start_measurement(at_edge);
+      if (at_edge >= conv_busy_until && at_edge < conv_maybe_until)
+        $error("frame model: host arm at a start of frame near the end of a conversion");
+      if (at_edge >= conv_busy_until) begin
+        host_pending = 1'b0;
+        start_measurement(at_edge);
+      end
     end
   endfunction
 
@@ -518,6 +570,7 @@ class odc_frame_model;
 
   // Start a measurement on the current frame
   function void start_measurement(longint unsigned at_edge);
+    frame_armed = 1'b1;
     meas_armed = 1'b1;
     meas_frame = frame_count;
     meas_sof_edge = frame_sof_edge;
@@ -556,6 +609,8 @@ class odc_frame_model;
     end
     meas_need[port] = 1'b0;
     if (at_edge > meas_last_conv) meas_last_conv = at_edge;
+    if (at_edge + PORT_CONV_MIN > conv_busy_until) conv_busy_until = at_edge + PORT_CONV_MIN;
+    if (at_edge + SEQ_BUDGET + 2 > conv_maybe_until) conv_maybe_until = at_edge + SEQ_BUDGET + 2;
     rx_addr   = REG_RX1 + 12'(4 * (port - 1));
     loop_addr = REG_LOOP1 + 12'(4 * (port - 1));
     unsettle(rx_addr, at_edge + JOB_MARGIN);
@@ -595,11 +650,21 @@ class odc_frame_model;
     predicted = rd;
     rdata = 8'h00;
     if (!frame_open) return rdata;
+    if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
 
-    // Read from the frame time or the group snapshot
+    // Read from the frame time or the group snapshot; a system-time byte is
+    // taken three clocks after its strobe
     if (rd) begin
       if (addr >= REG_SYSTIME_LO && addr < REG_SYSTIME_LO + 8) begin
-        rdata = time_byte(frame_comp, int'(addr[2:0]));
+        if (!frame_comp_valid || at_edge + 3 < dg_sof_edge + COMP_MIN) begin
+          dg_error(0, at_edge);
+        end else if (at_edge + 3 < dg_sof_edge + SEQ_BUDGET + 2) begin
+          predicted = 1'b0;
+          dg_status_open = 1'b1;
+          irq_open = 1'b1;
+        end else begin
+          rdata = time_byte(frame_comp, int'(addr[2:0]));
+        end
       end else begin
         if (!snap_valid || snap_group != addr[11:3]) begin
           snap_valid = 1'b1;
@@ -634,14 +699,20 @@ class odc_frame_model;
   endfunction
 
   // Datagram arm of the current frame
+  // A further arm of an armed frame has no effect, and an arm while the
+  // measurement of an earlier frame still converts is lost; neither touches a
+  // pending host arm
   function void dg_arm(longint unsigned at_edge);
-    host_pending = 1'b0;
     unsettle(REG_RX_ARM, at_edge + PATH_MARGIN);
-    if (meas_armed && meas_frame == frame_count) return;
-    if (meas_armed) begin
+    if (frame_armed) return;
+    if (at_edge < conv_busy_until) begin
       rx_arm_lost = 1'b1;
+      unsettle(REG_RX_STATUS, at_edge + PATH_MARGIN);
       return;
     end
+    if (at_edge < conv_maybe_until)
+      $error("frame model: datagram arm near the end of a conversion is not decided");
+    host_pending = 1'b0;
     start_measurement(at_edge);
   endfunction
 
@@ -651,6 +722,9 @@ class odc_frame_model;
     bit four_byte;
     if (!frame_open) return;
     frame_open = 1'b0;
+    if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
+    end_seen = 1'b1;
+    last_end_edge = at_edge;
     unsettle(REG_DG_STATUS, at_edge + JOB_MARGIN);
     if (!ok) begin
       dg_error(2, at_edge);
@@ -676,9 +750,15 @@ class odc_frame_model;
       for (int i = 0; i < 8; i++) written[8*i+:8] = ref_bytes[i];
       if (four_byte) written[63:32] = '0;
       diff  = tdiff_job(frame_comp, written, four_byte);
-      stale = step_within(frame_sof_edge, at_edge + JOB_MARGIN);
-      if (stale == 1 && step_within(frame_sof_edge, at_edge) == 0) stale = 2;
-      if (stale == 1) begin
+      stale = step_within(dg_sof_edge, at_edge + JOB_MARGIN);
+      if (stale == 1 && step_within(dg_sof_edge, at_edge) == 0) stale = 2;
+      if (!frame_comp_valid || at_edge + 1 < dg_sof_edge + COMP_MIN) begin
+        dg_error(0, at_edge);
+      end else if (at_edge + 1 < dg_sof_edge + SEQ_BUDGET + 2) begin
+        time_diff_open = 1'b1;
+        dg_status_open = 1'b1;
+        irq_open = 1'b1;
+      end else if (stale == 1) begin
         dg_error(5, at_edge);
       end else if (stale == 2) begin
         time_diff_open = 1'b1;

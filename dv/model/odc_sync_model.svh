@@ -78,6 +78,7 @@ typedef struct {
   bit              fine_known;
   bit              placed;
   logic [63:0]     target;
+  int signed       err_before;
 } odc_sync_change_t;
 
 // Transaction-level SYNC generator
@@ -113,6 +114,12 @@ class odc_sync_model;
   bit               checked_late[2];
   longint unsigned  update_edge;
 
+  // A step during the activation check sets START_LATE or LATE0, and a start
+  // near the guard may be found late or not; the test reads which
+  longint unsigned  act_check_end;
+  bit               start_or_late0;
+  bit               start_free;
+
   // Interrupt events seen
   int unsigned      rise_events[2];
   int unsigned      err_events;
@@ -129,6 +136,9 @@ class odc_sync_model;
   logic [63:0]      rise_target[2];
   logic [63:0]      fall_target[2];
   logic [63:0]      next_target[2];
+  logic [17:0]      rise_width[2];
+  logic [17:0]      next_width0;
+  logic [17:0]      sync1_pending_width;
   bit               level[2];
   longint unsigned  armed_from[2];
   int signed        err_rise[2];
@@ -185,6 +195,11 @@ class odc_sync_model;
     update_pending = 1'b0;
     late1_open = 1'b0;
     update_edge = 0;
+    act_check_end = 0;
+    start_or_late0 = 1'b0;
+    start_free = 1'b0;
+    next_width0 = '0;
+    sync1_pending_width = '0;
     err_events = 0;
     overrun_events = 0;
     number0 = 0;
@@ -200,6 +215,7 @@ class odc_sync_model;
       rise_target[n] = '0;
       fall_target[n] = '0;
       next_target[n] = '0;
+      rise_width[n] = '0;
       next_reg[n] = '0;
       armed_from[n] = edge_num;
       err_rise[n] = 0;
@@ -252,6 +268,12 @@ class odc_sync_model;
                  $signed(72'(SYNC_GUARD_NS) << 8);
     late_late = $signed({target, 8'h00} - {late_d[95:32], late_d[31:24]}) <
                 $signed(72'(SYNC_GUARD_NS) << 8);
+
+    // The activation check may go either way; the test reads which
+    if (late_early != late_late && what == "activation" && n == 0) begin
+      start_free = 1'b1;
+      return 1'b0;
+    end
     if (late_early != late_late)
       note_ambiguous($sformatf("%s: SYNC%0d target %0d ns is at the guard boundary", what, n,
                                target));
@@ -261,8 +283,10 @@ class odc_sync_model;
   // Push an expected change, replacing nothing
   protected function void push_change(int n, bit new_level, longint unsigned edge_num,
                                       logic [3:0] fine, bit fine_known,
-                                      bit placed = 1'b0, logic [63:0] target = '0);
+                                      bit placed = 1'b0, logic [63:0] target = '0,
+                                      int signed err_before = 0);
     odc_sync_change_t c;
+    c.err_before = err_before;
     c.level = new_level;
     c.edge_num = edge_num;
     c.fine = fine;
@@ -349,11 +373,13 @@ class odc_sync_model;
     next_reg[1] = target;
     if (phase[1] == IDLE) begin
       rise_target[1] = target;
+      rise_width[1] = width_active;
       phase[1] = WAIT_RISE;
       armed_from[1] = from_edge;
     end else begin
       sync1_pending = 1'b1;
       sync1_pending_target = target;
+      sync1_pending_width = width_active;
     end
   endfunction
 
@@ -361,6 +387,7 @@ class odc_sync_model;
   protected function void sync1_after_pulse(longint unsigned from_edge);
     if (sync1_pending) begin
       rise_target[1] = sync1_pending_target;
+      rise_width[1] = sync1_pending_width;
       sync1_pending = 1'b0;
       phase[1] = WAIT_RISE;
       armed_from[1] = from_edge;
@@ -373,6 +400,7 @@ class odc_sync_model;
   // Number a new SYNC0 target and hand it to SYNC1 as a base
   protected function void sync0_new_target(logic [63:0] target, longint unsigned from_edge);
     next_target[0] = target;
+    next_width0 = width_active;
     next_reg[0] = target;
     if (running[1] && div_active != 0 && (number0 % div_active) == 0) begin
       // A base still waiting is replaced by the newer one
@@ -387,13 +415,16 @@ class odc_sync_model;
   // Arm the SYNC0 compare on the computed target
   protected function void sync0_arm(longint unsigned from_edge);
     rise_target[0] = next_target[0];
+    rise_width[0] = next_width0;
     phase[0] = WAIT_RISE;
     armed_from[0] = from_edge;
   endfunction
 
+  // A stop of SYNC0 also drops a pending update, which has no target to wait for
   protected function void stop_output(int n);
     running[n] = 1'b0;
     phase[n] = IDLE;
+    if (n == 0) update_pending = 1'b0;
     if (n == 1) begin
       sync1_bases.delete();
       sync1_pending = 1'b0;
@@ -408,21 +439,27 @@ class odc_sync_model;
     if (phase[n] == WAIT_RISE) begin
       logic [17:0] width_used;
       bit          overran;
-      width_used = width_active;
+      width_used = rise_width[n];
       overran = (mode_active == MODE_ACK) && level_in_clock(n, hit);
       if (overran) begin
         overrun[n] = 1'b1;
         overrun_events++;
       end else begin
+        int signed err_before;
+        err_before = err_rise[n];
         place(rise_target[n], hit, err_rise[n], change_edge, fine);
-        push_change(n, 1'b1, change_edge, fine, 1'b1, 1'b1, rise_target[n]);
+        push_change(n, 1'b1, change_edge, fine, 1'b1, 1'b1, rise_target[n], err_before);
         rise_events[n]++;
       end
 
       // Update at the SYNC0 target
       if (n == 0 && update_pending && update_edge < hit) begin
         update_pending = 1'b0;
+        // The pulses at this target keep the active width and shift, so the
+        // new cycle must leave room for them too
         if (config_ok(mode_active, cycle_shadow, width_shadow, shift_shadow, div_shadow,
+                      running[1]) &&
+            config_ok(mode_active, cycle_shadow, width_active, shift_active, div_shadow,
                       running[1])) begin
           cycle_active = cycle_shadow;
           width_active = width_shadow;
@@ -458,8 +495,10 @@ class odc_sync_model;
         sync1_offer(hit + 1);
       end
     end else if (phase[n] == WAIT_FALL) begin
+      int signed err_before;
+      err_before = err_fall[n];
       place(fall_target[n], hit, err_fall[n], change_edge, fine);
-      push_change(n, 1'b0, change_edge, fine, 1'b1, 1'b1, fall_target[n]);
+      push_change(n, 1'b0, change_edge, fine, 1'b1, 1'b1, fall_target[n], err_before);
       if (mode_active == MODE_SINGLE) stop_output(n);
       else if (n == 0) sync0_arm(hit + 1);
       else sync1_after_pulse(hit + 1);
@@ -541,6 +580,7 @@ class odc_sync_model;
           if (clear[8]) start_late = 1'b0;
           if (clear[9]) cfg_err = 1'b0;
           if (clear[10]) late[0] = 1'b0;
+          if (clear[8] && clear[10]) start_or_late0 = 1'b0;
           if (clear[11]) begin
             late[1] = 1'b0;
             late1_open = 1'b0;
@@ -558,9 +598,27 @@ class odc_sync_model;
     return {28'h0, mode_stored, running[1], running[0]};
   endfunction
 
-  // Status bits the specification fixes
+  // Status bits the specification fixes; with start_or_late0 exactly one of
+  // START_LATE and LATE0 is set, which the test checks itself
   function logic [31:0] status_care();
-    return late1_open ? ~32'h0000_0800 : ~32'h0;
+    logic [31:0] care;
+    care = ~32'h0;
+    if (late1_open) care[11] = 1'b0;
+    if (start_or_late0) begin
+      care[8]  = 1'b0;
+      care[10] = 1'b0;
+    end
+    return care;
+  endfunction
+
+  // The activation check of a start near the guard went the way the block shows
+  function void resolve_start(bit seen_late);
+    start_free = 1'b0;
+    if (!seen_late) return;
+    start_late = 1'b1;
+    err_events++;
+    stop_output(0);
+    stop_output(1);
   endfunction
 
   function logic [31:0] status_value();
@@ -568,10 +626,10 @@ class odc_sync_model;
             update_pending, running[1], running[0]};
   endfunction
 
-  // Deactivate an output: low from the next clock
+  // Deactivate an output: low from the next clock, with code 0
   protected function void deactivate(int n, longint unsigned edge_num);
     void'(drop_from(n, edge_num));
-    if (level[n]) push_change(n, 1'b0, edge_num, 4'd0, 1'b0);
+    if (level[n]) push_change(n, 1'b0, edge_num, 4'd0, 1'b1);
     stop_output(n);
   endfunction
 
@@ -591,8 +649,6 @@ class odc_sync_model;
 
     // Ignore ACT1 while SYNC0 runs, because SYNC1 starts only with SYNC0
     if (!running[0]) begin
-      if (running[1])
-        note_ambiguous("activation while SYNC1 still runs from a single-shot activation");
       if (!config_ok(value[3:2], cycle_shadow, width_shadow, shift_shadow, div_shadow, act1)) begin
         cfg_err = 1'b1;
         err_events++;
@@ -607,14 +663,22 @@ class odc_sync_model;
       sync1_bases.delete();
       sync1_pending = 1'b0;
       update_pending = 1'b0;
+      // SYNC1 still running from a single-shot activation is not started
+      // again: it keeps its errors, finishes a pulse in progress and drops a
+      // target that has not risen yet
       for (int n = 0; n < 2; n++) begin
+        if (n == 1 && running[1]) continue;
         err_rise[n] = 0;
         err_fall[n] = 0;
       end
+
       running[0] = 1'b1;
+      if (!running[1] || phase[1] != WAIT_FALL) phase[1] = IDLE;
       running[1] = act1;
-      phase[1] = IDLE;
       next_reg[0] = start_shadow;
+      act_check_end = edge_num + 2 + SEQ_BUDGET;
+      start_or_late0 = 1'b0;
+      start_free = 1'b0;
       if (is_late(0, start_shadow, edge_num, edge_num + 2 + SEQ_BUDGET, "activation")) begin
         start_late = 1'b1;
         err_events++;
@@ -652,9 +716,15 @@ class odc_sync_model;
     for (int n = 0; n < 2; n++) begin
       int dropped;
       if (!running[n] && !level[n]) continue;
+      // A dropped rise makes no pulse and raises no interrupt; its target
+      // counts as taken. A dropped edge leaves the placement error as it was.
+      for (int i = changes[n].size() - 1; i >= 0; i--) begin
+        if (changes[n][i].edge_num < edge_num) break;
+        if (changes[n][i].level) rise_events[n]--;
+        if (changes[n][i].placed && changes[n][i].level) err_rise[n] = changes[n][i].err_before;
+        if (changes[n][i].placed && !changes[n][i].level) err_fall[n] = changes[n][i].err_before;
+      end
       dropped = drop_from(n, edge_num);
-      if (dropped != 0) note_ambiguous($sformatf("step at edge %0d drops a planned SYNC%0d edge",
-                                                 edge_num, n));
       if (level[n]) push_change(n, 1'b0, edge_num, 4'd0, 1'b1);
       if (!running[n]) continue;
 
@@ -676,14 +746,14 @@ class odc_sync_model;
       checked_late[n] = is_late(n, rise_target[n], edge_num, edge_num + 1 + SEQ_BUDGET, "step");
       if (checked_late[n]) begin
         late[n] = 1'b1;
+        if (n == 0 && edge_num <= act_check_end) start_or_late0 = 1'b1;
         err_events++;
       end else begin
         armed_from[n] = edge_num + 1;
       end
     end
+    // Each late target sets its own bit, and a late SYNC0 target stops SYNC1 too
     if (checked_late[0]) begin
-      // Whether SYNC1 still records its own late target is left open
-      if (checked_late[1]) late1_open = 1'b1;
       stop_output(0);
       stop_output(1);
     end

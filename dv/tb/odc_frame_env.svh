@@ -166,11 +166,18 @@ class odc_fpu;
   int min_gap;
   int max_gap;
 
+  // Error mode: the frame end follows the last byte by end_gap clocks, zero
+  // for the same clock, whatever the spacing rules say
+  bit error_mode;
+  int end_gap;
+
   function new(int lead = 42, bit random_gaps = 1'b0);
     this.lead = lead;
     this.random_gaps = random_gaps;
     min_gap = 42;
     max_gap = 43;
+    error_mode = 1'b0;
+    end_gap = 42;
   endfunction
 
   // Return the clock of a byte position at 100 Mb/s, 42 2/3 clocks a byte
@@ -207,8 +214,12 @@ class odc_fpu;
     begin
       odc_slot_t fe;
       at = byte_clock(end_byte);
-      if (at < last + 42) at = last + 42;
-      if (at < 42) at = 42;
+      if (error_mode) begin
+        at = last + end_gap;
+      end else begin
+        if (at < last + 42) at = last + 42;
+        if (at < 42) at = 42;
+      end
       fe.at = at;
       fe.frame_end = 1'b1;
       fe.ok = ok;

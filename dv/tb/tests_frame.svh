@@ -43,7 +43,8 @@ endfunction
 function automatic void frame_put_slot(longint unsigned at_edge, odc_slot_t slot);
   frame_stim_t s;
   s = fstim.exists(at_edge) ? fstim[at_edge] : '0;
-  if (s.dg_valid || s.dg_frame_end) $error("frame schedule: two slots at edge %0d", at_edge);
+  if ((slot.frame_end && s.dg_frame_end) || (!slot.frame_end && s.dg_valid))
+    $error("frame schedule: two slots of one kind at edge %0d", at_edge);
   if (slot.frame_end) begin
     s.dg_frame_end = 1'b1;
     s.dg_frame_ok  = slot.ok;
@@ -87,25 +88,33 @@ function automatic void frame_sample(longint unsigned at_edge);
   if (s.sof_valid != '0 && !ftime.known(at_edge)) begin
     $error("frame schedule: start of frame at edge %0d while the time is not known", at_edge);
   end
-  if (s.dg_frame_end && !s.sof_valid[0]) fmodel.frame_end(at_edge, s.dg_frame_ok);
+  // A byte in the clock of a frame end belongs to the closing frame, and one
+  // in the clock of a port-0 start of frame to the frame that it opens
+  if (s.dg_frame_end && !s.sof_valid[0]) begin
+    if (s.dg_valid) frame_sample_byte(at_edge, s);
+    fmodel.frame_end(at_edge, s.dg_frame_ok);
+  end
   if (s.sof_valid[0]) fmodel.sof0(at_edge, raw, s.sof_phase[0]);
   for (int k = 1; k < MAX_PORTS; k++) begin
     if (s.sof_valid[k]) fmodel.sofk(at_edge, k, raw, s.sof_phase[k]);
   end
-  if (s.dg_valid) begin
-    logic [7:0] expected;
-    bit predicted;
-    frame_bytes_sent++;
-    fmodel.time_on_path_known = ftime.known(at_edge + 2);
-    fmodel.time_on_path = ftime.at(at_edge + 2);
-    expected = fmodel.byte_strobe(at_edge, s.dg_addr, s.dg_read, s.dg_write, s.dg_wdata, predicted);
-    if (s.dg_read) begin
-      fexp_rdata[at_edge+DG_RD_LATENCY] = expected;
-      fexp_known[at_edge+DG_RD_LATENCY] = predicted;
-    end
-  end
+  if (s.dg_valid && !(s.dg_frame_end && !s.sof_valid[0])) frame_sample_byte(at_edge, s);
   frame_take_steps();
   fstim.delete(at_edge);
+endfunction
+
+// Feed one byte strobe to the model and note the read byte it expects
+function automatic void frame_sample_byte(longint unsigned at_edge, frame_stim_t s);
+  logic [7:0] expected;
+  bit predicted;
+  frame_bytes_sent++;
+  fmodel.time_on_path_known = ftime.known(at_edge + 2);
+  fmodel.time_on_path = ftime.at(at_edge + 2);
+  expected = fmodel.byte_strobe(at_edge, s.dg_addr, s.dg_read, s.dg_write, s.dg_wdata, predicted);
+  if (s.dg_read) begin
+    fexp_rdata[at_edge+DG_RD_LATENCY] = expected;
+    fexp_known[at_edge+DG_RD_LATENCY] = predicted;
+  end
 endfunction
 
 // Move the offset steps the model requested onto the time line
@@ -834,10 +843,8 @@ task automatic frame_end_meets_sof();
       logic [31:0] data;
       longint unsigned path_edge;
       frame_apb_read(REG_DG_STATUS, data, path_edge);
-      chk.check(data[3] === 1'b1, $sformatf(
-                "ABORT set by a frame end that meets a start of frame (0x%02h)", data));
-      chk.note($sformatf(
-               "DG_STATUS after the meeting 0x%02h (SPACING %0b, not checked)", data, data[1]));
+      chk.check_eq("DG_STATUS after a frame end that meets a start of frame: ABORT alone",
+                   data[7:0], 8'h08);
     end
   end
   frame_finish();
@@ -1858,6 +1865,289 @@ task automatic frame_ignored();
   frame_finish();
 endtask
 
+// Points the specification settles for frames: a system-time read between
+// reads of one group, a further datagram arm against a pending host arm, an
+// offset write with a reference write, and converter codes on the boundary
+task automatic frame_open_points();
+  odc_fpu fpu;
+  longint unsigned at;
+  longint unsigned done;
+  frame_setup();
+  fpu = new(42, 1'b0);
+  for (int k = 1; k < NUM_PORTS; k++) frame_write_fwd(k, 32'(k * 700));
+  frame_write_delay(32'h0000_1180);
+  at = tb_if.cycle + 60;
+
+  // A system-time read between two reads of the DELAY group keeps the snapshot
+  begin
+    odc_datagram_t dgs[$];
+    dgs.push_back(frame_dg_read(REG_DELAY, 1, 0));
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO, 4, 3));
+    dgs.push_back(frame_dg_read(REG_DELAY + 12'd1, 3, 8));
+    dgs.push_back(frame_dg_read(REG_FWD1, 1, 12));
+    dgs.push_back(frame_dg_read(REG_DELAY + 12'd2, 2, 14));
+    done = frame_send(at, 4'd9, dgs, 30, 1'b1, fpu);
+    chk.note("system-time read between reads of the DELAY group");
+    clk_rst.before_edge(at + longint'(fpu.byte_clock(1)));
+    frame_write_delay(32'h00AB_CDEF);
+    clk_rst.before_edge(done + 60);
+    frame_check_dg("snapshot across a system-time read");
+    at = tb_if.cycle + 60;
+  end
+
+  // A further datagram arm of an armed frame leaves a pending host arm pending
+  for (int round = 0; round < 2; round++) begin
+    odc_datagram_t dgs[$];
+    if (round == 1) begin
+      frame_host_arm();
+      chk.note("host arm pending before the first datagram arm of a frame");
+    end
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 20));
+    done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+    clk_rst.before_edge(at + longint'(fpu.byte_clock(2)) + 60);
+    if (round == 0) begin
+      frame_host_arm();
+      chk.note("host arm between two datagram arms of one frame");
+      clk_rst.clocks(8);
+    end
+    frame_check_reg("RX_ARM after the first datagram arm", REG_RX_ARM);
+    clk_rst.before_edge(at + longint'(fpu.byte_clock(20)) + 30);
+    frame_check_reg("RX_ARM after the further datagram arm", REG_RX_ARM);
+    clk_rst.before_edge(done + 60);
+    at = tb_if.cycle + 60;
+    dgs.delete();
+    for (int k = 1; k < NUM_PORTS; k++) frame_return(k, at, 200 * k, 4'($urandom));
+    done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+    clk_rst.before_edge(done + 60);
+    frame_check_rx($sformatf("next frame, round %0d", round));
+    at = tb_if.cycle + 60;
+  end
+
+  // OFFSET and a reference write in one frame: the difference is taken before
+  // the frame's own offset step lands
+  for (int f = 0; f < 2; f++) begin
+    odc_datagram_t dgs[$];
+    ts_t comp;
+    logic [3:0] code;
+    code = 4'($urandom);
+    comp = frame_predict_comp(at, code);
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd40, f == 0 ? 8 : 4, 4));
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, 64'(f + 1) * 64'd123_456, 8, 14));
+    done = frame_send(at, code, dgs, 30, 1'b1, fpu);
+    chk.note($sformatf("offset write and %0d-byte reference write in one frame", f == 0 ? 8 : 4));
+    clk_rst.before_edge(done + 80);
+    frame_check_dg("offset with reference write");
+    at = tb_if.cycle + 60;
+  end
+
+  // Converter codes on the interval boundaries: node time equals true time here
+  begin
+    odc_osc osc;
+    odc_phy phy;
+    odc_conv_event_t ev;
+    logic [95:0] base;
+    real t_true;
+    longint unsigned edge_base;
+    ts_t expected;
+    osc = new(0.0);
+    phy = new(osc, SOF_LATENCY);
+    frame_write_delay(32'h0);
+    for (int n = 0; n < 3; n++) begin
+      odc_datagram_t dgs[$];
+      longint unsigned path_edge;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [31:0] frac;
+      edge_base = at - SOF_LATENCY - 1;
+      base = ftime.at(edge_base);
+      osc.restart(longint'(edge_base), real'(base[95:32]) + real'(base[31:0]) / 4294967296.0);
+      case (n)
+        0: t_true = osc.edge_time(longint'(edge_base));
+        1: t_true = osc.edge_time(longint'(edge_base)) - 1.875 + 1.0 / 256.0;
+        default: t_true = osc.edge_time(longint'(edge_base)) - 0.1171875;
+      endcase
+      ev = phy.convert(t_true);
+      chk.check_eq($sformatf("converter edge of event %0d", n), ev.edge_num,
+                   edge_base + SOF_LATENCY);
+      chk.check_eq($sformatf("converter code of event %0d", n), ev.code,
+                   n == 0 ? 4'd0 : (n == 1 ? 4'd15 : 4'd1));
+      frame_host_arm();
+      done = frame_send(longint'(ev.edge_num), ev.code, dgs, 10, 1'b1, fpu);
+      clk_rst.before_edge(done + 60);
+      // Middle of the code interval, from the true time and the interval position
+      expected = ts_t'(longint'(t_true * 256.0)) + ts_t'(n == 1 ? 29 : 0) - ts_t'(HALF_STEP_TS) -
+                 {fmodel.offset_in_force, 8'h00};
+      frame_apb_read(REG_RX0_LO, lo, path_edge);
+      frame_apb_read(REG_RX0_HI, hi, path_edge);
+      frame_apb_read(REG_RX_FRAC, frac, path_edge);
+      chk.check_eq($sformatf("RX0 of an event on a converter boundary (%0d)", n),
+                   {hi, lo, frac[7:0]}, expected);
+      frame_check_rx($sformatf("boundary event %0d", n));
+      at = tb_if.cycle + 60;
+    end
+  end
+  frame_finish();
+endtask
+
+// Error paths: the frame-processing unit breaks the byte-interface rules on
+// purpose. The input-spacing assertions are off, because they flag the stimulus.
+task automatic frame_errors();
+  odc_fpu fpu;
+  odc_fpu rogue;
+  longint unsigned at;
+  longint unsigned done;
+  frame_setup();
+  frame_spacing_asserts_off();
+  fpu = new(42, 1'b0);
+  rogue = new(1, 1'b0);
+  rogue.error_mode = 1'b1;
+  for (int k = 1; k < NUM_PORTS; k++) frame_write_fwd(k, 32'(k * 900));
+  frame_write_delay(32'h0000_0400);
+  at = tb_if.cycle + 60;
+
+  // NOT_READY: system-time bytes read before the frame has its compensated time
+  begin
+    odc_datagram_t dgs[$];
+    odc_slot_t slots[$];
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO, 1, 0));
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO + 12'd1, 1, 0));
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO + 12'd2, 2, 3));
+    rogue.lead = 1;
+    rogue.end_gap = 200;
+    rogue.build(dgs, 0, 1'b1, slots);
+    frame_put_sof(0, at, 4'd3);
+    foreach (slots[i]) frame_put_slot(at + longint'(slots[i].at), slots[i]);
+    done = at + longint'(slots[$].at);
+    chk.note("system-time bytes one and two clocks after the start of frame");
+    clk_rst.before_edge(done + 60);
+    frame_check_dg("early system-time read");
+    frame_clear_dg_status();
+    at = tb_if.cycle + 60;
+  end
+
+  // OVERRUN and NOT_READY: a port-0 start of frame during the previous frame
+  // job opens a frame without a compensated time, which the latches ignore.
+  // The receive latches assert the start-of-frame spacing, so their
+  // assertions are off until both cases have passed.
+  $assertoff(0, dut.u_port_latch);
+  begin
+    odc_datagram_t dgs[$];
+    ts_t comp;
+    if (NUM_PORTS > 1) frame_return(1, at, 300, 4'd4);
+    frame_put_sof(0, at, 4'd2);
+    comp = frame_predict_comp(at, 4'd2);
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO, 8, 2));
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8], 8, 12));
+    dgs.push_back(frame_dg_write(REG_DELAY, 64'h0000_0500, 4, 22));
+    done = frame_send(at + 2, 4'd5, dgs, 30, 1'b1, fpu);
+    chk.note("second port-0 start of frame two clocks after the first");
+    clk_rst.before_edge(done + 80);
+    frame_check_dg("start of frame during the frame job");
+    frame_check_rx("start of frame during the frame job");
+    frame_clear_dg_status();
+    at = tb_if.cycle + 60;
+  end
+
+  // OVERRUN again, with a host arm pending: the ignored start of frame does
+  // not take it, the next accepted one does
+  begin
+    odc_datagram_t dgs[$];
+    frame_put_sof(0, at, 4'd7);
+    if (NUM_PORTS > 1) frame_return(1, at, 500, 4'd1);
+    done = frame_send(at + 5, 4'd8, dgs, 30, 1'b1, fpu);
+    clk_rst.before_edge(at + 1);
+    frame_host_arm();
+    chk.check_eq("host arm on the path between the two starts of frame",
+                 apb.last.setup_edge + 1, at + 2);
+    clk_rst.before_edge(done + 60);
+    frame_check_rx("host arm across an ignored start of frame");
+    at = tb_if.cycle + 60;
+    for (int k = 1; k < NUM_PORTS; k++) frame_return(k, at, 150 * k, 4'($urandom));
+    done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+    clk_rst.before_edge(done + 60);
+    frame_check_rx("after the ignored start of frame");
+    frame_clear_dg_status();
+    at = tb_if.cycle + 60;
+  end
+  $asserton(0, dut.u_port_latch);
+
+  // ARM_LOST: a datagram arm one clock after the start of frame, while the
+  // previous measurement still converts the ports that returned just before it
+  if (NUM_PORTS > 1) begin
+    odc_datagram_t dgs[$];
+    odc_slot_t slots[$];
+    longint unsigned next_at;
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+    done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+    next_at = done + 200;
+    for (int k = 1; k < NUM_PORTS; k++) frame_return(k, next_at, -1, 4'($urandom));
+    clk_rst.before_edge(done + 20);
+    frame_host_arm();
+    dgs.delete();
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 0));
+    rogue.lead = 1;
+    rogue.end_gap = 200;
+    rogue.build(dgs, 0, 1'b1, slots);
+    frame_put_sof(0, next_at, 4'($urandom));
+    foreach (slots[i]) frame_put_slot(next_at + longint'(slots[i].at), slots[i]);
+    done = next_at + longint'(slots[$].at);
+    chk.note("datagram arm while the previous measurement converts");
+    clk_rst.before_edge(next_at + 60);
+    frame_check_reg("RX_ARM after the lost arm", REG_RX_ARM);
+    clk_rst.before_edge(done + 60);
+    frame_check_rx("lost datagram arm");
+    at = tb_if.cycle + 60;
+    dgs.delete();
+    for (int k = 1; k < NUM_PORTS; k++) frame_return(k, at, 100 * k + 50, 4'($urandom));
+    done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+    clk_rst.before_edge(done + 60);
+    frame_check_rx("host arm after the lost datagram arm");
+    frame_check_dg("lost datagram arm");
+    at = tb_if.cycle + 60;
+  end
+
+  frame_finish();
+endtask
+
+// Byte strobes in the clock of the frame end: a reference byte, a DELAY byte
+// and a group read, each the last byte of its frame, all with an OFFSET write
+task automatic frame_end_byte();
+  odc_fpu fpu;
+  longint unsigned at;
+  longint unsigned done;
+  frame_setup();
+  fpu = new(42, 1'b0);
+  for (int k = 1; k < NUM_PORTS; k++) frame_write_fwd(k, 32'(k * 900));
+  frame_write_delay(32'h0000_0400);
+  at = tb_if.cycle + 60;
+  for (int kind = 0; kind < 3; kind++) begin
+    odc_datagram_t dgs[$];
+    ts_t comp;
+    logic [3:0] code;
+    code = 4'($urandom);
+    comp = frame_predict_comp(at, code);
+    fpu.error_mode = 1'b1;
+    fpu.end_gap = 0;
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, 64'(kind + 1) * 64'd1000, 8, 2));
+    case (kind)
+      0: dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] + 64'd25, 4, 12));
+      1: dgs.push_back(frame_dg_write(REG_DELAY, 64'h1A2B_3C01, 4, 12));
+      default: begin
+        dgs.push_back(frame_dg_write(REG_DELAY, 64'h4D5E_6F02, 4, 12));
+        dgs.push_back(frame_dg_read(REG_FWD1, 1, 18));
+      end
+    endcase
+    done = frame_send(at, code, dgs, 0, 1'b1, fpu);
+    fpu.error_mode = 1'b0;
+    chk.note($sformatf("byte strobe in the clock of the frame end, case %0d", kind));
+    clk_rst.before_edge(done + 100);
+    frame_check_dg("byte with the frame end");
+    at = tb_if.cycle + 60;
+  end
+  frame_finish();
+endtask
+
 task automatic run_frame_test(string name, output bit found);
   found = 1'b1;
   frame_regs_open = 0;
@@ -1882,6 +2172,9 @@ task automatic run_frame_test(string name, output bit found);
     "frame_host_arm_timing": frame_host_arm_timing();
     "frame_port_edges": frame_port_edges();
     "frame_arm_meet": frame_arm_meet();
+    "frame_open_points": frame_open_points();
+    "frame_errors": frame_errors();
+    "frame_end_byte": frame_end_byte();
     default: found = 1'b0;
   endcase
 endtask

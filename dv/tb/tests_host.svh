@@ -1518,6 +1518,156 @@ task automatic host_dg_commit();
   host_finish();
 endtask
 
+// A transfer whose setup phase falls in a reset clock: reset is held for
+// reset_clocks and the setup phase is sampled setup_before_release clocks
+// before the first edge that samples reset released
+task automatic host_setup_in_reset(bit write, logic [11:0] addr, logic [31:0] data,
+                                   int unsigned setup_before_release, int unsigned reset_clocks,
+                                   string what);
+  apb_result_t     result;
+  longint unsigned first_edge;
+  clk_rst.drive_point();
+  host_irq_check_en = 1'b0;
+  tb_if.rst_n = 1'b0;
+  fork
+    begin
+      clk_rst.clocks(reset_clocks - setup_before_release);
+      apb.access(write, addr, data, 4'hF, result);
+    end
+    begin
+      clk_rst.clocks(reset_clocks);
+      tb_if.rst_n = 1'b1;
+      first_edge  = tb_if.cycle + 1;
+      hmodel.reset(first_edge);
+    end
+  join
+  host_irq_check_en = 1'b1;
+  chk.check_eq({what, ": setup edge"}, result.setup_edge, first_edge - setup_before_release);
+  chk.check(result.completed, {what, ": transfer completed after reset"});
+  chk.check_eq({what, ": completion two clocks after reset"}, result.done_edge, first_edge + 2);
+  host_no_waits = 1'b0;
+  if (write) host_check_write(result, what);
+  else host_check_read(result, what);
+  host_no_waits = 1'b1;
+endtask
+
+// Setup phases in reset clocks: the first, a middle and the last one
+task automatic host_reset_setup();
+  host_start();
+  host_write(REG_IRQ_ENABLE, 32'h0000_0001, 4'hF, "IRQ_ENABLE before reset");
+  for (int k = 1; k <= 5; k++) begin
+    chk.note($sformatf("setup phase %0d clocks before reset is released, 5 reset clocks", k));
+    host_setup_in_reset(1'b1, REG_IRQ_ENABLE, 32'h0000_0100 | 32'(k), k, 5, $sformatf(
+                        "IRQ_ENABLE write set up %0d clocks before release", k));
+    host_read_only(REG_IRQ_ENABLE, "write taken up after reset");
+    host_setup_in_reset(1'b0, REG_SYSTIME_LO, 32'h0, k, 5, $sformatf(
+                        "SYSTIME_LO read set up %0d clocks before release", k));
+    host_read_only(REG_SYSTIME_FRAC, "fraction of the read taken up after reset");
+    host_read_only(REG_SYSTIME_HI, "high word of the read taken up after reset");
+    host_write(REG_LOAD_LO, 32'h0000_3000 + 32'(k), 4'hF, "LOAD_LO");
+    host_setup_in_reset(1'b1, REG_LOAD_HI, 32'h0000_0002, k, 5, $sformatf(
+                        "LOAD_HI write set up %0d clocks before release", k));
+    clk_rst.clocks(3);
+    host_read_time("time after a load taken up after reset");
+  end
+  chk.note("setup in a one-clock reset");
+  host_setup_in_reset(1'b1, REG_CTRL, 32'h0000_0001, 1, 1, "CTRL write in a one-clock reset");
+  host_read_only(REG_CTRL, "CTRL after a one-clock reset");
+  host_finish();
+endtask
+
+// A byte strobe in the clock of a good frame end, then idle
+task automatic host_dg_end_with_byte(logic [11:0] addr, bit rd, bit wr, logic [7:0] data);
+  longint unsigned n;
+  clk_rst.drive_point();
+  n = tb_if.cycle + 1;
+  tb_if.dg_valid = 1'b1;
+  tb_if.dg_read = rd;
+  tb_if.dg_write = wr;
+  tb_if.dg_addr = addr;
+  tb_if.dg_wdata = data;
+  tb_if.dg_frame_end = 1'b1;
+  tb_if.dg_frame_ok = 1'b1;
+  if (rd) void'(hmodel.dg_read_strobe(addr, n));
+  if (wr) hmodel.dg_write_strobe(addr, data, n);
+  hmodel.dg_frame_end(1'b1, n);
+  clk_rst.clocks(1);
+  tb_if.dg_valid = 1'b0;
+  tb_if.dg_read = 1'b0;
+  tb_if.dg_write = 1'b0;
+  tb_if.dg_frame_end = 1'b0;
+  tb_if.dg_frame_ok = 1'b0;
+endtask
+
+// Byte strobes in the clock of the frame end against host writes of DELAY
+task automatic host_end_byte();
+  apb_result_t     result;
+  longint unsigned frame_end;
+  logic     [31:0] dg_value;
+  logic     [31:0] host_value;
+  logic     [31:0] seen;
+  logic     [11:0] byte_addr;
+  bit              byte_rd;
+  bit              byte_wr;
+  host_start();
+  for (int kind = 0; kind < 4; kind++) begin
+    for (int shift = -1; shift <= 3; shift++) begin
+      host_open_frame();
+      dg_value   = $urandom;
+      host_value = ~dg_value;
+      for (int b = 0; b < 3; b++) host_dg_write(REG_DELAY + 12'(b), dg_value[8*b+:8]);
+      case (kind)
+        0: begin
+          byte_addr = REG_DELAY + 12'd3;
+          byte_rd   = 1'b0;
+          byte_wr   = 1'b1;
+        end
+        1: begin
+          host_dg_write(REG_DELAY + 12'd3, dg_value[31:24]);
+          byte_addr = REG_FWD1 + 12'(shift & 3);
+          byte_rd   = 1'b1;
+          byte_wr   = 1'b0;
+        end
+        2: begin
+          host_dg_write(REG_DELAY + 12'd3, dg_value[31:24]);
+          byte_addr = REG_RX_ARM;
+          byte_rd   = 1'b1;
+          byte_wr   = 1'b1;
+        end
+        default: begin
+          host_dg_write(REG_DELAY + 12'd3, dg_value[31:24]);
+          byte_addr = REG_SYSTIME_LO + 12'd5;
+          byte_rd   = 1'b1;
+          byte_wr   = 1'b0;
+        end
+      endcase
+      chk.note($sformatf("frame end at F with a byte of 0x%03h (read %0d write %0d), host DELAY write at F%s",
+                         byte_addr, byte_rd, byte_wr, host_rel(shift)));
+      clk_rst.drive_point();
+      frame_end = tb_if.cycle + 1 + 6;
+      fork
+        begin
+          clk_rst.before_edge(longint'(frame_end) + shift);
+          apb.access(1'b1, REG_DELAY, host_value, 4'hF, result);
+        end
+        begin
+          clk_rst.before_edge(frame_end);
+          if (kind == 0) host_dg_end_with_byte(byte_addr, byte_rd, byte_wr, dg_value[31:24]);
+          else host_dg_end_with_byte(byte_addr, byte_rd, byte_wr, 8'h01);
+        end
+      join
+      chk.check_eq($sformatf("host setup edge against the frame end at %0d", frame_end),
+                   result.setup_edge, longint'(frame_end) + shift);
+      host_check_write(result, $sformatf("host DELAY write at F%s", host_rel(shift)));
+      clk_rst.clocks(4);
+      host_read(REG_DELAY, seen, $sformatf("DELAY after a host write at F%s", host_rel(shift)));
+      clk_rst.clocks(SEQ_BUDGET + 4);
+      host_read_only(REG_RX_ARM, "RX_ARM after the frame");
+    end
+  end
+  host_finish();
+endtask
+
 task automatic run_host_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1538,6 +1688,8 @@ task automatic run_host_test(string name, output bit found);
     "host_random_dg": host_random_dg();
     "host_offset_step": host_offset_step();
     "host_dg_waits": host_dg_waits();
+    "host_reset_setup": host_reset_setup();
+    "host_end_byte": host_end_byte();
     default: found = 1'b0;
   endcase
 endtask

@@ -223,12 +223,17 @@ task automatic sync_check_status(string what, bit check_next = 1'b0, bit check_n
       sync_model.advance(tb_if.cycle);
     end
   end
+  // A read on the path in clock p sees what the clocks before p have done
   apb.read(REG_SYNC_STATUS, data, err);
-  sync_model.advance(apb.last.done_edge - 1);
+  sync_model.advance(apb.last.done_edge - 2);
   chk.check_eq($sformatf("%s: SYNC_STATUS", what), data & sync_model.status_care(),
                sync_model.status_value() & sync_model.status_care());
+  if (sync_model.start_or_late0)
+    chk.check(data[8] ^ data[10], $sformatf(
+              "%s: one of START_LATE and LATE0 after a step in the activation check (0x%0h)",
+              what, data));
   apb.read(REG_SYNC_CTRL, data, err);
-  sync_model.advance(apb.last.done_edge - 1);
+  sync_model.advance(apb.last.done_edge - 2);
   chk.check_eq($sformatf("%s: SYNC_CTRL", what), data, sync_model.control_value());
   if (check_next) begin
     logic [63:0] next;
@@ -1389,6 +1394,271 @@ task automatic sync_random();
   sync_finish("random operations");
 endtask
 
+// 1 ms cycle with targets 10 ns after a change of ns[19], of ns[18] alone, and
+// a start there: each is beyond the window when computed and must be armed
+// by the re-check that follows the previous change of ns[18]
+task automatic sync_window_edge();
+  logic [63:0] boundary;
+  logic [63:0] start;
+  logic [63:0] first;
+  logic [63:0] second;
+  sync_begin(sync_random_load());
+  for (int c = 0; c < 3; c++) begin
+    logic [63:0] block;
+    block = (sync_now() + 64'd1_700_000) >> 18;
+    block = block + 1;
+    if (c == 0 && block[0]) block = block + 1;
+    if (c != 0 && !block[0]) block = block + 1;
+    boundary = block << 18;
+    if (c == 2) begin
+      boundary = boundary - 64'd1_048_576;
+      start = boundary + 64'd10;
+    end else begin
+      start = boundary + 64'd10 - 64'd1_000_000;
+    end
+    first = start + 64'd1_000_000;
+    second = first + 64'd1_000_000;
+    chk.note($sformatf("case %0d: target %0d ns, 10 ns after a change of ns[%0d]", c,
+                       c == 2 ? start : first, c == 0 ? 19 : 18));
+    chk.check(boundary[17:0] == 0 && boundary[18] == (c != 0),
+              $sformatf("case %0d: boundary %0d ns on the intended bit", c, boundary));
+    sync_configure(start, 1_000_000, 5000);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    sync_wait_until((c == 2 ? first : second) + 20000);
+    sync_compare($sformatf("window edge case %0d", c));
+    sync_check_status($sformatf("window edge case %0d", c), 1'b1);
+    sync_stop();
+    sync_clear_status();
+  end
+  sync_check_irq("window edge");
+  sync_finish("window edge");
+endtask
+
+// Step whose strobe is in the clock that ends at edge landing: the low word is
+// staged first, and the high word is on the path three clocks before
+task automatic sync_step_at(longint unsigned landing, logic signed [63:0] delta,
+                            bit low_staged = 1'b0);
+  apb_result_t result;
+  if (!low_staged) begin
+    apb.access(1'b1, REG_STEP_LO, delta[31:0], 4'hF, result);
+    sync_check_path(result);
+  end
+  clk_rst.before_edge(landing - 4);
+  apb.access(1'b1, REG_STEP_HI, delta[63:32], 4'hF, result);
+  sync_check_path(result);
+  chk.check_eq("step lands at the planned edge", result.done_edge - 1 + 3, landing);
+  sync_model.advance(landing - 1);
+  sync_time.step_at(landing, delta);
+  sync_model.step(landing);
+endtask
+
+// SYNC_CTRL and SYNC_STATUS read on the path in the clock that ends at edge
+// path_edge, against the model
+task automatic sync_check_at(longint unsigned path_edge, string what);
+  logic [31:0] data;
+  logic        err;
+  clk_rst.before_edge(path_edge - 1);
+  apb.read(REG_SYNC_CTRL, data, err);
+  chk.check_eq({what, ": read on the planned path clock"}, apb.last.done_edge - 1, path_edge);
+  sync_model.advance(path_edge - 1);
+  chk.check_eq({what, ": SYNC_CTRL"}, data, sync_model.control_value());
+endtask
+
+// Points the specification settles for SYNC: single-shot stop, steps around a
+// compare hit, deactivation codes, pending updates, updates at a SYNC1 base or
+// to a short cycle, steps in the activation check and a start near the guard
+task automatic sync_open_points();
+  logic [63:0] start;
+  logic [31:0] data;
+  logic        err;
+  sync_begin(sync_random_load());
+
+  chk.note("single-shot: SYNC0 runs until the clock of its falling compare hit");
+  for (int d = -1; d <= 1; d++) begin
+    longint unsigned hit;
+    start = sync_start_ahead(3000, 3500);
+    sync_configure(start, 0, 1000);
+    sync_activate(SYNC_SINGLE, 1'b0);
+    sync_wait_until(start + 300);
+    sync_model.advance(tb_if.cycle);
+    hit = sync_model.next_hit(0);
+    sync_check_at(longint'(hit) + d, $sformatf("single-shot read at the fall hit %+0d", d));
+    sync_wait_ns(3000);
+    sync_compare("single-shot stop");
+    sync_check_status("single-shot stop");
+  end
+
+  chk.note("deactivation inside a single-shot pulse and in the clock after its fall hit");
+  for (int d = 0; d < 2; d++) begin
+    longint unsigned hit;
+    start = sync_start_ahead(3000, 3500);
+    sync_configure(start, 0, 1000);
+    sync_activate(SYNC_SINGLE, 1'b0);
+    sync_wait_until(start + 300);
+    sync_model.advance(tb_if.cycle);
+    hit = sync_model.next_hit(0);
+    if (d == 0) sync_stop();
+    else sync_ack_stop_at(longint'(hit) + 1);
+    sync_wait_ns(3000);
+    sync_compare("single-shot deactivation");
+    sync_check_status("single-shot deactivation");
+  end
+
+  chk.note("steps landing from the clock before a rising hit to two clocks after it");
+  for (int d = -1; d <= 2; d++) begin
+    for (int dir = 0; dir < 2; dir++) begin
+      longint unsigned hit;
+      sync_clear_status();
+      start = sync_start_ahead(3000, 3500);
+      sync_configure(start, 5000, 1000);
+      sync_activate(SYNC_CYCLIC, 1'b0);
+      sync_model.advance(tb_if.cycle);
+      hit = sync_model.next_hit(0);
+      chk.note($sformatf("step of %0s100 ns landing at the hit %+0d", dir ? "-" : "+", d));
+      sync_step_at(longint'(hit) + d, dir ? -64'sd100 : 64'sd100);
+      sync_wait_ns(12000);
+      sync_compare("step at a hit");
+      sync_check_status("step at a hit");
+      sync_stop();
+      clk_rst.clocks(20);
+      sync_compare("stop after a step at a hit");
+      sync_check_irq("step at a hit");
+    end
+  end
+
+  chk.note("deactivation in the middle of a cyclic pulse falls with code 0");
+  sync_clear_status();
+  start = sync_start_ahead(3000, 3500);
+  sync_configure(start, 5000, 2000, 700, 1);
+  sync_activate(SYNC_CYCLIC, 1'b1);
+  sync_wait_until(start + 5000 + 1200);
+  sync_stop();
+  sync_wait_ns(2000);
+  sync_compare("deactivation in a pulse");
+
+  chk.note("a pending update is dropped when SYNC0 stops");
+  for (int how = 0; how < 2; how++) begin
+    sync_clear_status();
+    start = sync_start_ahead(3000, 3500);
+    sync_configure(start, 5000, 1000);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    sync_wait_until(start + 2000);
+    sync_write(REG_SYNC0_CYCLE, 6000);
+    sync_write(REG_SYNC_CMD, 32'h1);
+    sync_check_status("update pending");
+    if (how == 0) sync_stop();
+    else sync_step(64'sd20000);
+    sync_check_status(how == 0 ? "update after a deactivation" : "update after a late target");
+    sync_stop();
+    sync_compare("update dropped");
+  end
+
+  chk.note("update at a SYNC0 target that is a SYNC1 base");
+  sync_clear_status();
+  start = sync_start_ahead(3000, 3500);
+  sync_configure(start, 10000, 2000, 3000, 1);
+  sync_activate(SYNC_CYCLIC, 1'b1);
+  sync_wait_until(start + 10000 + 500);
+  sync_write(REG_SYNC0_CYCLE, 12000);
+  sync_write(REG_SYNC0_WIDTH, 4000);
+  sync_write(REG_SYNC1_SHIFT, 1000);
+  sync_write(REG_SYNC_CMD, 32'h1);
+  sync_wait_until(start + 10000 * 3 + 12000 * 2);
+  sync_compare("update at a SYNC1 base");
+  sync_check_status("update at a SYNC1 base", 1'b1, 1'b1);
+  sync_stop();
+
+  chk.note("step in the activation check");
+  for (int d = 6; d <= 36; d += 15) begin
+    longint unsigned activation;
+    apb_result_t result;
+    sync_clear_status();
+    start = sync_start_ahead(4000, 4500);
+    sync_configure(start, 10000, 1000);
+    apb.access(1'b1, REG_STEP_LO, 32'd20000, 4'hF, result);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    activation = apb.last.done_edge - 1;
+    sync_step_at(activation + d, 64'sd20000, 1'b1);
+    sync_wait_ns(20000);
+    sync_compare("step in the activation check");
+    sync_check_status("step in the activation check");
+    sync_stop();
+  end
+
+  chk.note("start near the guard interval at activation");
+  for (int margin = -10; margin <= 70; margin += 20) begin
+    longint unsigned setup;
+    logic [95:0] t;
+    sync_clear_status();
+    setup = tb_if.cycle + 40;
+    t = sync_time.at(setup + 1);
+    start = t[95:32] + 64'(SYNC_GUARD_NS) + 64'(margin);
+    sync_configure(start, 10000, 1000);
+    clk_rst.before_edge(setup);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    chk.check_eq("activation set up at the planned edge", apb.last.setup_edge, setup);
+    clk_rst.clocks(SEQ_BUDGET + 4);
+    apb.read(REG_SYNC_STATUS, data, err);
+    chk.note($sformatf("start %0d ns past the guard at the write: START_LATE %0b%s", margin,
+                       data[8], sync_model.start_free ? " (either is allowed)" : ""));
+    if (sync_model.start_free) sync_model.resolve_start(data[8]);
+    sync_wait_ns(12000);
+    sync_compare("start near the guard");
+    sync_check_status("start near the guard");
+    sync_stop();
+  end
+  if (SYNC1_EN) begin
+    chk.note("activation while SYNC1 still runs from a single-shot activation");
+    for (int when = 0; when < 2; when++) begin
+      sync_clear_status();
+      start = sync_start_ahead(3000, 3500);
+      sync_configure(start, 0, 2000, 3000, 1);
+      sync_activate(SYNC_SINGLE, 1'b1);
+      sync_wait_until(start + (when ? 64'd3500 : 64'd2600));
+      sync_configure(sync_start_ahead(6000, 7000), 7001, 1234, 2345, 1);
+      sync_activate(SYNC_CYCLIC, 1'b1);
+      sync_wait_ns(40000);
+      sync_compare("activation behind a single-shot SYNC1");
+      sync_check_status("activation behind a single-shot SYNC1", 1'b1, 1'b1);
+      sync_stop();
+    end
+  end
+  sync_check_irq("open points");
+  sync_finish("open points");
+endtask
+
+// An update to a cycle that leaves no room for the pulses at its own target,
+// which keep the active width and shift, is refused
+task automatic sync_update_short();
+  logic [63:0] start;
+  sync_begin(sync_random_load());
+  for (int with_sync1 = 0; with_sync1 < 2; with_sync1++) begin
+    sync_clear_status();
+    start = sync_start_ahead(3000, 3500);
+    sync_configure(start, 10000, with_sync1 ? 2000 : 5000, 4000, 1);
+    sync_activate(SYNC_CYCLIC, with_sync1[0]);
+    sync_wait_until(start + 500);
+    sync_write(REG_SYNC0_CYCLE, with_sync1 ? 4000 : 3000);
+    sync_write(REG_SYNC0_WIDTH, 100);
+    sync_write(REG_SYNC1_SHIFT, 100);
+    sync_write(REG_SYNC_CMD, 32'h1);
+    sync_wait_until(start + 4 * 10000);
+    sync_compare("update to a short cycle");
+    sync_check_status("update to a short cycle", 1'b1, 1'b1);
+    sync_stop();
+  end
+
+  sync_check_irq("update to a short cycle");
+  sync_finish("update to a short cycle");
+endtask
+
+// Deactivation on the path in the clock that ends at a given edge
+task automatic sync_ack_stop_at(longint unsigned path_edge);
+  clk_rst.before_edge(path_edge - 1);
+  sync_stop();
+  chk.check_eq("deactivation on the path at the planned edge", apb.last.done_edge - 1, path_edge);
+endtask
+
 task automatic run_sync_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1407,6 +1677,9 @@ task automatic run_sync_test(string name, output bit found);
     "sync_jitter": sync_jitter();
     "sync_steps_random": sync_steps_random();
     "sync_window": sync_window();
+    "sync_window_edge": sync_window_edge();
+    "sync_open_points": sync_open_points();
+    "sync_update_short": sync_update_short();
     "sync_irq": sync_irq();
     "sync_dg_ignored": sync_dg_ignored();
     "sync_refuse_sweep": sync_refuse_sweep();

@@ -1,43 +1,62 @@
 # Frame-side disagreements
 
-Cases where the top-level frame tests, written from the specification, meet
-an input or an outcome that the specification leaves open. No frame-side test
-fails against the RTL at present. Each entry names its test and the section of
-the Otley-DC interface specification it rests on.
+Cases where the top-level frame tests, written from the specification,
+disagree with the RTL or meet an input that the specification had left open.
+Each entry names its test and the section of the Otley-DC interface
+specification it rests on.
 
 ## F1. A frame end in the same clock as a port-0 start of frame
 
 Test `frame_end_meets_sof` (both builds, seed 1), which passes.
 
 Section Time-datagram engine, Frame context, treats a frame end in the same
-clock as a port-0 start of frame as an abort. The same input breaks the
-byte-interface spacing, which the block checks with assertions, so the test
-switches off the three input-spacing assertions of `odc_dgram`
-(`a_byte_after_sof`, `a_end_after_sof`, `a_sof_after_end`) and keeps every other
-assertion on. The outcome matches the specification: ABORT is set and the
-staged `DELAY` write is discarded. The specification does not say whether
-SPACING is also set in this case. The block leaves it clear (DG_STATUS reads
-0x08), and the test does not check it. Test `frame_spacing` switches off the
-same assertions and checks that each listed spacing violation sets SPACING and
-is otherwise processed as usual.
+clock as a port-0 start of frame as an abort, and now also says that it is
+part of the abort and not a frame end, so it does not set SPACING. The same
+input breaks the byte-interface spacing, which the block checks with
+assertions, so the test switches off the three input-spacing assertions of
+`odc_dgram` (`a_byte_after_sof`, `a_end_after_sof`, `a_sof_after_end`) and
+keeps every other assertion on. It checks that ABORT is the only bit set
+(DG_STATUS 0x08) and that the staged `DELAY` write is discarded. Test
+`frame_spacing` switches off the same assertions and checks that each listed
+spacing violation sets SPACING and is otherwise processed as usual.
 
-## F2. Open points in the specification (no failing test)
+## F2. A byte strobe in the clock of a frame end was not accepted
 
-* A frame that carries both an `OFFSET` write and a reference write. The offset
-  step is requested after the frame end and the difference result also comes
-  after it. Section Time-datagram engine drops the difference as STALE when a
-  step strobe falls between the frame's start of frame and the clock of the
-  difference result, so the outcome depends on the sequencer's order. The
-  model leaves `TIME_DIFF` and STALE open in that case, and the directed tests
-  avoid it.
-* Whether a read of the system-time bytes (0x020 to 0x027), which is served
-  from the frame time, replaces the snapshot of another register group. The
-  tests never place such a read between two reads of one group.
-* The converter rule in section Timestamps and phase codes samples an event at
-  the first edge with time(E) - LATENCY * 1.875 ns > t (strict). An event
-  exactly on that boundary is then sampled one edge later with code 16, limited
-  to 15, where a rule of >= would give code 0 at the earlier edge. The PHY
-  model never produces such an event.
+- Rule: section Time-datagram engine, Register path accesses (the rule of the
+  RTL designer): the byte belongs to the frame, a system-time byte joins the
+  reference write, a `DELAY` or `OFFSET` byte is committed with the others,
+  and when the byte makes a register-path access each commit competes one
+  clock later. No status bit is set.
+- Stimulus: frames with an 8-byte `OFFSET` write and, as the last byte in the
+  clock of the good frame end, byte 3 of a 4-byte reference write, byte 3 of a
+  `DELAY` write, or a read of `FWD1` after a `DELAY` write.
+- Expected: a 4-byte difference in `TIME_DIFF`, and every staged byte
+  committed.
+- Seen: the reference byte is lost, so PARTIAL is set and no difference is
+  made, and with the group read the `DELAY` commit is not made. The
+  assertion `a_end_not_with_byte` of `odc_dgram` fires.
+- Tests: `frame_end_byte` (both builds), and `host_end_byte`, which checks the
+  commit clocks against host writes of `DELAY`.
+- Status: resolved. The RTL follows the rule, and `frame_end_byte` and
+  `host_end_byte` pass on both builds, seeds 1 to 4.
+
+## F3. Points settled in the specification
+
+| Point | Where it is settled | Test | RTL |
+|---|---|---|---|
+| A frame that writes `OFFSET` and makes a reference write | Time-datagram engine, Requests that meet | `frame_open_points`, `frame_ref_rw` | agrees |
+| A read of system time between reads of one group | Time-datagram engine, Reads of other registers | `frame_open_points` | agrees |
+| A converter event exactly on an interval boundary (now >=) | Timestamps and phase codes | `frame_open_points` | agrees |
+| SPACING for a frame end in the clock of a start of frame | Time-datagram engine, Frame context | `frame_end_meets_sof` | agrees |
+
+The error paths NOT_READY, OVERRUN, ARM_LOST, ABORT and SPACING are reached at
+the top level by `frame_errors`, whose frame-processing model breaks the
+byte-interface rules on purpose (system-time bytes one and two clocks after
+the start of frame, a second port-0 start of frame two and five clocks after
+the first, a datagram arm one clock after a start of frame while the
+previous measurement converts). The RTL agrees with the model in each.
+`frame_errors` switches off every assertion of `odc_port_latch` while it
+sends the second start of frame, because the unit asserts that spacing.
 
 ## Run commands
 

@@ -125,27 +125,14 @@ root, for example with `+TEST=host_reset_values`.
   gives F + 5 for a setup at F + 1 or F + 2. The check follows the corrected
   text and passes on both builds.
 
-## Open points in the specification
+## Points settled in the specification
 
-- Section Clock, reset and time says that while `i_rst_n` is low the SYNC
-  outputs, their fine codes and `o_dg_rvalid` are low, without saying whether
-  this holds in the first clock of reset. Section Host interface states it for
-  `o_pready`, `o_pslverr` and `o_irq` explicitly. The testbench checks those
-  three in every reset clock, and the other outputs from the second clock of
-  reset on.
-- Section Host interface says that a transfer still in its access phase when
-  reset is asserted is taken up again after reset. It does not say what happens
-  to a transfer whose setup clock is a reset clock. The tests do not start a
-  transfer in a reset clock.
-- Section Host interface does not say whether a high-word write with every
-  strobe low empties the staging register. The model takes the first row of the
-  staging table literally (any high-word write of the register empties it), and
-  the RTL agrees.
-- Section Port receive latches says that a datagram arm cancels a pending host
-  arm, and that a further datagram arm of a frame whose measurement is already
-  running has no effect. It does not say whether such an arm still cancels a
-  pending host arm. The model takes "no effect" literally, and the tests do not
-  produce the case.
-- Section Time-datagram engine does not say whether a datagram read of system
-  time (0x020 to 0x027) replaces the snapshot of another group. The tests do
-  not read system time between reads of one group.
+| Point | Where it is settled | Test |
+|---|---|---|
+| SYNC outputs, fine codes and `o_dg_rvalid` in the first clock of reset | Clock, reset and time | `sync_reset`, `frame_reset_mid`, and the reset check of the testbench in every later reset clock |
+| A transfer whose setup phase falls in a reset clock | Host interface, Reset | `host_reset_setup` |
+| A high-word write with every strobe low | Host interface, 64-bit registers | `host_write64` |
+| A further datagram arm of an armed frame against a pending host arm | Port receive latches, Arming | `frame_open_points` |
+| A datagram read of system time between reads of one group | Time-datagram engine, Reads of other registers | `frame_open_points` |
+
+The RTL agrees with each of these on the default and minimal builds.

@@ -71,60 +71,65 @@ first clock after reset take effect.
   Verilator build of the testbench then passes `sync_cyclic` with seed 1
   (447 passed, 0 failed).
 
-## Points the specification leaves open
+## S-4 A step that makes both targets late sets LATE0 alone
 
-The model does not guess at these. The tests steer clear of them. Two are
-left unchecked where a test reaches them (the LATE1 bit below and the code of
-a deactivation fall), and any other decision that the model would have to make
-at such a point fails the test, so none of them is silently assumed.
+- Rule: section SYNC generator, Steps, now says that each output's check of
+  its pending target after a step sets that output's own bit when the target
+  is late, even when the other output's late check has already stopped it. A
+  step that passes both pending targets sets LATE0 and LATE1.
+- Stimulus: default build, SYNC0 and SYNC1 cyclic (cycle 15,000 ns, width
+  2,000 ns, shift 4,000 ns, N = 1), activated 6,000 to 6,500 ns ahead, then a
+  step of +12,000 ns landing 5,000 ns before the first SYNC0 target (pending
+  SYNC0 target 4,999 ns and SYNC1 target 8,999 ns ahead, both passed).
+- Expected: SYNC_STATUS 0xC00 (LATE0 and LATE1), both outputs stopped.
+- Seen: 0x400. The RTL sets LATE1 only when the SYNC1 check result comes
+  before the SYNC0 one (`sync_steps`, step of +20,000 ns, sets it).
+- Tests: `sync_step_matrix` seed 1 (11 cases), `sync_step_restart` seed 1,
+  `sync_steps_random` seeds 1 and 2, all on the default build. The minimal
+  build has no SYNC1 and passes.
+- Status: resolved in the RTL. Every top-level SYNC test of the list passes
+  on the current tree.
 
-- LATE1 when a step makes both targets late. Section Targets and the window
-  says that each output checks its pending target and that a late SYNC0 target
-  stops SYNC1 too. It does not say whether SYNC1 then still records its own
-  late target. The RTL sets LATE1 in some such steps and not in others with the
-  same kind of configuration (SYNC1 target taken from the pending SYNC0 target,
-  both passed by the step): `sync_steps`, forward step of 20,000 ns, sets it,
-  and `sync_steps_random` seed 1, forward step of 20,697 ns, does not. The
-  outcome seems to follow the order in which the sequencer serves the two
-  checks, which is not visible at the ports. The status check masks LATE1 in
-  exactly this situation. The specification should fix one outcome.
-- A step that lands while an edge sits in the placement stage, or in the clock
-  after a compare hit. Section Steps says the edge is dropped, but not which
-  target is then pending when the dropped edge was a rise.
-- A step that lands while the activation check is in flight sets START_LATE
-  (section Requests that meet), and one that lands after it sets LATE0. The
-  model sets LATE0 only, so the tests step no earlier than about 3 us after an
-  activation. Near the end of the check the outcome depends on the
-  sequencer's load, which is not visible at the ports.
-- In single-shot mode SYNC0 "stops when its falling edge is scheduled". It is
-  not stated whether that is the clock after the rising hit, when the fall is
-  armed, or the falling hit, so ACT0 and status bit 0 during the pulse, and a
-  new activation inside it, are left unchecked. The model stops SYNC0 at the
-  falling hit, so a deactivation inside the pulse drops the output at once.
-  The directed tests read status only after the pulse, but `sync_random` can
-  deactivate inside a single-shot pulse, and no run has disagreed.
-- An update that applies at a SYNC0 target which is also a SYNC1 base: the
-  shift and width of that SYNC1 pulse (old or new) are not stated.
-- An activation of SYNC0 while SYNC1 still runs from a single-shot
-  activation (SYNC0 has stopped, SYNC1 has not yet fallen). The RTL lets the
-  old SYNC1 pulse end at its own target and keeps its placement error, so the
-  next SYNC1 fall code differs by one from a fresh start (`sync_random`
-  default seed 2 before the test was changed to stop both outputs first).
-- An update to a cycle shorter than the active width plus 256 ns. The check at
-  the update looks at the shadow width only, the pulse at that target keeps the
-  old width, so the next target can fall inside it. The RTL then rises one
-  clock after the delayed fall; the model does not decide this case.
-- The fine code of the falling edge when an output is deactivated. An
-  acknowledge written in a mode other than acknowledged is taken as ignored,
-  which the RTL agrees with in `sync_refuse`.
-- An update that is pending when SYNC0 is deactivated or activated again.
-  Section Update clears the pending flag only at a SYNC0 target. The model
-  clears it at a deactivation and at an activation, an exception to the rule
-  above because the specification does not make this decision. It has not
-  been checked whether any current test reads `SYNC_STATUS` in that state, and
-  none failed on it.
-- A request whose d is taken within about 80 ns of the guard boundary: d is
-  the time at which the request is raised, and that clock is internal.
+## S-5 An update to a cycle shorter than the active pulse is accepted
+
+- Rule: section SYNC generator, Update, now says that the pulses at the target
+  where an update applies keep the active width and shift, so the update is
+  refused with CFG_ERR when the new cycle is below the active width plus
+  256 ns, or with SYNC1 on below the active width plus the active shift plus
+  352 ns.
+- Stimulus: SYNC0 cyclic with cycle 10,000 ns and width 5,000 ns. After the
+  first edge the shadows get cycle 3,000 ns and width 100 ns, then UPDATE. In
+  a second run SYNC0 and SYNC1 run with cycle 10,000 ns, width 2,000 ns and
+  shift 4,000 ns, and the shadows get cycle 4,000, width 100 and shift 100.
+- Expected: CFG_ERR set at the next SYNC0 target, the old settings stay and
+  the edges keep their 10,000 ns period.
+- Seen: the update is applied, the rise of the next target comes one clock
+  after the late fall of the long pulse, and SYNC_STATUS reads 0x001.
+- Test: `sync_update_short`, default and minimal builds, seed 1.
+- Status: resolved in the RTL. `sync_update_short` passes on both builds.
+
+## Points settled in the specification
+
+Each point that the specification used to leave open now has one outcome, or
+an allowed set where the ports cannot show the deciding clock. The model
+follows it and the named test reaches it.
+
+| Point | Where it is settled | Test | RTL |
+|---|---|---|---|
+| LATE1 when a step makes both targets late | SYNC generator, Steps | `sync_step_matrix`, `sync_steps_random`, `sync_step_restart` | agrees since S-4 |
+| A step at a compare hit or while its edge waits to be placed | SYNC generator, Steps | `sync_open_points` | agrees |
+| A step during the activation check (START_LATE or LATE0, exactly one) | SYNC generator, Requests that meet | `sync_open_points` | agrees |
+| When single-shot SYNC0 stops, and a deactivation inside its pulse | SYNC generator, Modes | `sync_open_points` | agrees |
+| The SYNC1 pulse of a SYNC0 target at which an update applies | SYNC generator, Update and SYNC1 | `sync_open_points` | agrees |
+| An activation while SYNC1 still runs from a single-shot activation (SYNC1 keeps its errors e) | SYNC generator, SYNC1 | `sync_open_points` | agrees |
+| An update to a cycle shorter than the active pulse | SYNC generator, Update | `sync_update_short` | agrees since S-5 |
+| The code of the fall at a deactivation (0) | SYNC generator, Activation | `sync_open_points`, `sync_random` | agrees |
+| An update pending when SYNC0 stops | SYNC generator, Update | `sync_open_points` | agrees |
+| A start near the guard, with d taken in a clock the ports do not show | SYNC generator, Targets and the window | `sync_open_points` | agrees |
+
+An acknowledge written in a mode other than acknowledged is ignored, as
+section Modes says for an acknowledge while the output is low, and
+`sync_refuse` checks it.
 
 ## Checks added for the final specification
 
