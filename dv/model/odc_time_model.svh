@@ -200,6 +200,7 @@ class odc_host_model;
   bit                     loop_diff_en;
 
   odc_time_model          time_base;
+  odc_latch_model         latch;
 
   // Host interface registers
   logic            [ 1:0] ctrl;
@@ -250,6 +251,17 @@ class odc_host_model;
   bit                     rx_frame_armed;
   longint unsigned        rx_settle_edge;
 
+  // Drift servo and monitor, run one clock at a time behind the register path
+  odc_servo_model         servo;
+  longint unsigned        servo_clock;
+  int unsigned            servo_step_index;
+  longint unsigned        servo_diff_clock             [  $];
+  logic            [31:0] servo_diff_value             [  $];
+  longint unsigned        servo_unsure_from            [  $];
+  longint unsigned        servo_unsure_to              [  $];
+  longint unsigned        servo_window_end;
+  bit                     servo_lost;
+
   function new(int unsigned num_ports, bit sync1_en, int unsigned num_latch, bit fine_en,
                bit holdover_en, bit loop_diff_en);
     this.num_ports = num_ports;
@@ -259,12 +271,15 @@ class odc_host_model;
     this.holdover_en = holdover_en;
     this.loop_diff_en = loop_diff_en;
     time_base = new();
+    latch = new(num_latch, fine_en, time_base);
+    servo = new(holdover_en);
     reset(0);
   endfunction
 
   // Reset released so that edge first_edge samples it high
   function void reset(longint unsigned first_edge);
     time_base.reset(first_edge);
+    latch.reset(first_edge);
     ctrl = '0;
     irq_enable = '0;
     irq_status = '0;
@@ -304,6 +319,15 @@ class odc_host_model;
     rx_armed = 1'b0;
     rx_frame_armed = 1'b0;
     rx_settle_edge = 0;
+    servo.reset(first_edge);
+    servo_clock = first_edge;
+    servo_step_index = 0;
+    servo_diff_clock.delete();
+    servo_diff_value.delete();
+    servo_unsure_from.delete();
+    servo_unsure_to.delete();
+    servo_window_end = 0;
+    servo_lost = 1'b0;
   endfunction
 
   function logic [31:0] id_value();
@@ -352,11 +376,24 @@ class odc_host_model;
     irq_events.insert(index, item);
   endfunction
 
+  // Run the LATCH unit up to clock x and take its interrupt events
+  function void latch_settle(longint unsigned x);
+    latch.settle(x);
+    while (latch.irq_q.size() != 0) begin
+      odc_latch_irq_t item;
+      item = latch.irq_q.pop_front();
+      if (item.window_end != 0) irq_event_window(item.set_bits, item.window_end);
+      else add_irq_event(item.edge_number, item.set_bits);
+    end
+  endfunction
+
   // Apply every update of an edge before clock x, so the state is the one
   // held in clock x
   function void settle(longint unsigned x);
+    latch_settle(x);
     while (dg_writes.size() != 0 && dg_writes[0].path_edge < x)
     apply_dg_write(dg_writes.pop_front());
+    if (x > servo_clock) servo_run(x - 1);
     while (irq_events.size() != 0 && irq_events[0].edge_number < x) begin
       irq_event_t item;
       item = irq_events.pop_front();
@@ -375,6 +412,78 @@ class odc_host_model;
     known = (irq_unknown & irq_enable) == 0 || value;
   endfunction
 
+  // Time difference that reaches the servo in clock c, with its TIME_DIFF event
+  function void servo_difference(longint unsigned c, logic [31:0] value);
+    int index;
+    if (c < servo_clock) $error("host model: difference for clock %0d after the servo ran", c);
+    index = servo_diff_clock.size();
+    while (index > 0 && servo_diff_clock[index-1] > c) index--;
+    servo_diff_clock.insert(index, c);
+    servo_diff_value.insert(index, value);
+    add_irq_event(c, 15'(1) << IRQ_TIME_DIFF);
+  endfunction
+
+  // Window of an offset step whose landing clock is not known
+  function void servo_unsure_window(longint unsigned from, longint unsigned to);
+    servo_unsure_from.push_back(from);
+    servo_unsure_to.push_back(to);
+  endfunction
+
+  function longint unsigned servo_unsure_end(longint unsigned c);
+    foreach (servo_unsure_from[i])
+    if (c >= servo_unsure_from[i] && c <= servo_unsure_to[i]) return servo_unsure_to[i];
+    return 0;
+  endfunction
+
+  // Run the servo through clock last, with a register write in clock last
+  function void servo_run(longint unsigned last, bit write_last = 1'b0, logic [11:0] addr = '0,
+                          logic [63:0] data = '0, logic [7:0] strb = '0);
+    odc_servo_in_t   in;
+    odc_servo_out_t  out;
+    longint unsigned unsure_end;
+    while (servo_clock <= last) begin
+      in = '{default: '0};
+
+      // Collect the inputs of this clock; a reference node updates TIME_DIFF
+      // without raising o_tdiff_valid
+      if (servo_diff_clock.size() != 0 && servo_diff_clock[0] == servo_clock) begin
+        in.tdiff_valid = !ctrl[1];
+        in.tdiff = servo_diff_value[0];
+        void'(servo_diff_clock.pop_front());
+        void'(servo_diff_value.pop_front());
+      end
+      while (servo_step_index < time_base.strobe_edges.size() &&
+             time_base.strobe_edges[servo_step_index] < servo_clock)
+      servo_step_index++;
+      in.step = servo_step_index < time_base.strobe_edges.size() &&
+          time_base.strobe_edges[servo_step_index] == servo_clock;
+      in.servo_en = ctrl[0];
+      in.reference = ctrl[1];
+      if (write_last && servo_clock == last) begin
+        in.reg_wr = 1'b1;
+        in.reg_addr = addr;
+        in.reg_wdata = data;
+        in.reg_wstrb = strb;
+      end
+
+      // An offset step lands somewhere in its window. When the monitor would
+      // act on a step in any clock of the window, its state, the trim and so
+      // the time are no longer predicted, until the next reset.
+      unsure_end = in.step ? servo_unsure_end(servo_clock) : 0;
+      if (unsure_end > servo_window_end) servo_window_end = unsure_end;
+      if (servo_clock <= servo_window_end && in.servo_en && !in.reference) servo_lost = 1'b1;
+
+      servo.clock(in, out);
+      if (out.trim != servo.trim_presented) time_base.present_trim(servo_clock, out.trim);
+      servo.trim_presented = out.trim;
+      if (out.irq_lock) add_irq_event(servo_clock, 15'(1) << IRQ_LOCK);
+      if (out.irq_phase) add_irq_event(servo_clock, 15'(1) << IRQ_PHASE_ALARM);
+      if (out.irq_freq) add_irq_event(servo_clock, 15'(1) << IRQ_FREQ_ALARM);
+      if (out.irq_ref_lost) add_irq_event(servo_clock, 15'(1) << IRQ_REF_LOST);
+      servo_clock++;
+    end
+  endfunction
+
   function logic [63:0] group_value(logic [11:3] group, longint unsigned x, output bit known);
     logic [95:0] now;
     known = 1'b1;
@@ -383,11 +492,13 @@ class odc_host_model;
     })
       REG_SYSTIME_LO: begin
         now   = time_base.at(x);
-        known = time_base.known(x);
+        known = time_base.known(x) && !servo_lost;
         return now[95:32];
       end
       REG_OFFSET_LO: return offset;
       REG_SYNC0_START_LO: return sync0_start;
+      REG_LATCH0_RISE_LO, REG_LATCH0_FALL_LO, REG_LATCH1_RISE_LO, REG_LATCH1_FALL_LO:
+      return latch.group_value(group, x, known);
       default: return '0;
     endcase
   endfunction
@@ -412,6 +523,14 @@ class odc_host_model;
       REG_SYNC0_WIDTH: return {14'b0, sync0_width};
       REG_SYNC1_SHIFT: return sync1_en ? sync1_shift : '0;
       REG_SYNC1_DIV: return sync1_en ? {16'b0, sync1_div} : '0;
+      REG_LATCH_CTRL, REG_LATCH_STATUS, REG_LATCH_FRAC, REG_LATCH0_RISE_LO, REG_LATCH0_RISE_HI,
+      REG_LATCH0_FALL_LO, REG_LATCH0_FALL_HI, REG_LATCH1_RISE_LO, REG_LATCH1_RISE_HI,
+      REG_LATCH1_FALL_LO, REG_LATCH1_FALL_HI:
+      return latch.word_value(word);
+      REG_SERVO_STATUS, REG_HOST_TRIM, REG_SERVO_GAIN, REG_TRIM_CLAMP, REG_SLEW_ACQ,
+          REG_SLEW_TRACK, REG_LOCK_THRESH, REG_UNLOCK_THRESH, REG_LOCK_COUNT, REG_REF_TIMEOUT,
+          REG_FREERUN_INTERVAL, REG_PHASE_ALARM, REG_FREQ_ALARM:
+      return servo.reg_value(word);
       default: return '0;
     endcase
   endfunction
@@ -463,9 +582,13 @@ class odc_host_model;
       return;
     end
 
+    void'(time_base.at(x));
     data = word_value(word);
     if (word == REG_IRQ_STATUS) care = ~{17'b0, irq_unknown};
+    if ((word == REG_SYSTIME_FRAC || word == REG_TRIM) && servo_lost) care = '0;
+    if (word == REG_SERVO_STATUS && servo_lost) care[7:0] = '0;
     if (word == REG_RX_ARM && x < rx_settle_edge) care[0] = 1'b0;
+    care &= latch.word_care(word, x);
   endfunction
 
   // Mark interrupt bits whose event clock is not known before window_end
@@ -536,6 +659,7 @@ class odc_host_model;
         if (offset != old_offset) begin
           time_base.offset_step_window(item.path_edge, item.path_edge + OFFSET_WINDOW,
                                        offset - old_offset);
+          servo_unsure_window(item.path_edge + 1, item.path_edge + OFFSET_WINDOW);
           irq_event_window(15'(1) << IRQ_STEP, item.path_edge + OFFSET_WINDOW);
         end
       end
@@ -604,7 +728,9 @@ class odc_host_model;
     longint unsigned clock;
     if (!dg_frame_open) return;
     dg_frame_open = 1'b0;
-    clock = n + 1;
+
+    // A byte in the clock of the frame end that makes an access goes first
+    clock = dg_compete.exists(n + 1) ? n + 2 : n + 1;
     if (!ok) begin
       dg_status[2] = 1'b1;
       irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
@@ -650,6 +776,12 @@ class odc_host_model;
     word   = {addr[11:2], 2'b00};
     group  = word[11:3];
     slverr = !mapped(word);
+
+    // Run the servo through this clock, with the write when it owns the word
+    if (!slverr && word >= REG_SERVO_STATUS && word <= REG_FREQ_ALARM)
+      servo_run(x, 1'b1, word, word[2] ? {data, 32'h0} : {32'h0, data},
+                word[2] ? {strb, 4'h0} : {4'h0, strb});
+    else servo_run(x);
     if (slverr) return;
 
     // Stage low words and forward whole groups
@@ -694,6 +826,7 @@ class odc_host_model;
           };
           if (offset != old_offset) begin
             time_base.offset_step_window(x, x + OFFSET_WINDOW, offset - old_offset);
+            servo_unsure_window(x + 1, x + OFFSET_WINDOW);
             irq_event_window(15'(1) << IRQ_STEP, x + OFFSET_WINDOW);
           end
         end
@@ -723,6 +856,7 @@ class odc_host_model;
       REG_SYNC0_WIDTH: sync0_width = 18'(merge({14'b0, sync0_width}, data, strb));
       REG_SYNC1_SHIFT: if (sync1_en) sync1_shift = merge(sync1_shift, data, strb);
       REG_SYNC1_DIV: if (sync1_en) sync1_div = 16'(merge({16'b0, sync1_div}, data, strb));
+      REG_LATCH_CTRL, REG_LATCH_STATUS: latch.write(word, data, strb, x);
       default: ;
     endcase
   endfunction

@@ -1,0 +1,1047 @@
+// Otley-DC drift servo and monitor tests
+
+// A frame with a reference write, as the servo environment tracks it
+typedef struct {
+  longint unsigned sof_edge;
+  longint unsigned end_edge;
+  logic [63:0]     written;
+  bit              four_byte;
+  ts_t             comp;
+  bit              comp_taken;
+} servo_frame_t;
+
+localparam logic [14:0] SERVO_IRQ_BITS = (15'(1) << IRQ_LOCK) | (15'(1) << IRQ_PHASE_ALARM) |
+    (15'(1) << IRQ_FREQ_ALARM) | (15'(1) << IRQ_REF_LOST);
+localparam logic [1:0] SERVO_FREE_RUN = 2'd0;
+localparam logic [1:0] SERVO_TRACK = 2'd2;
+localparam logic [1:0] SERVO_HOLDOVER = 2'd3;
+
+odc_host_model   svmodel;
+odc_fpu          servo_fpu;
+bit              servo_env_on = 1'b0;
+bit              servo_irq_check_en = 1'b0;
+longint unsigned servo_latency = 0;
+longint unsigned servo_latency4 = 0;
+servo_frame_t    servo_frames              [$];
+longint unsigned servo_irq_checked;
+longint unsigned servo_last_arrival;
+longint unsigned servo_last_end;
+int signed       servo_last_tdiff;
+int unsigned     servo_applied;
+int unsigned     servo_stale;
+int unsigned     servo_reads;
+int unsigned     servo_read_phase;
+bit              servo_holdover_seen;
+bit              servo_track_seen;
+
+// Hand each difference to the model, follow the model's time in the frame
+// time line and compare o_irq, in every clock out of reset
+always @(posedge clk) begin
+  longint unsigned now_edge;
+  logic            expected;
+  bit              known;
+  if (servo_env_on && servo_latency4 != 0 && tb_if.rst_n === 1'b1 && rst_n_prev === 1'b1) begin
+    now_edge = tb_if.cycle + 1;
+    servo_take_frames(now_edge);
+    svmodel.irq_output(now_edge, expected, known);
+    servo_mirror(now_edge);
+    if (svmodel.servo.state == SERVO_HOLDOVER) servo_holdover_seen = 1'b1;
+    if (svmodel.servo.state == SERVO_TRACK) servo_track_seen = 1'b1;
+    if (servo_irq_check_en && known) begin
+      servo_irq_checked++;
+      if (tb_if.irq !== expected)
+        chk.check(1'b0, $sformatf(
+                  "o_irq in clock %0d: seen %b, expected %b", now_edge, tb_if.irq, expected));
+    end
+  end
+end
+
+// Take the compensated time of each frame at its end, and decide its
+// difference once its result clock has passed: a step strobe from the start
+// of frame to the result clock drops it
+function automatic void servo_take_frames(longint unsigned now_edge);
+  foreach (servo_frames[k]) begin
+    if (!servo_frames[k].comp_taken && servo_frames[k].end_edge < now_edge) begin
+      servo_frames[k].comp = fmodel.frame_comp;
+      servo_frames[k].comp_taken = 1'b1;
+    end
+  end
+  while (servo_frames.size() != 0 && servo_arrival(
+      servo_frames[0]
+  ) < now_edge) begin
+    servo_frame_t    item;
+    longint unsigned arrival;
+    bit              stale;
+    ts_t             diff;
+    item = servo_frames.pop_front();
+    arrival = servo_arrival(item);
+    stale = 1'b0;
+    foreach (svmodel.time_base.strobe_edges[k]) begin
+      if (svmodel.time_base.strobe_edges[k] >= item.sof_edge &&
+          svmodel.time_base.strobe_edges[k] <= arrival)
+        stale = 1'b1;
+    end
+    if (stale) begin
+      chk.note($sformatf(
+               "difference of clock %0d dropped: a step landed after its start of frame", arrival));
+      servo_stale++;
+      svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+      continue;
+    end
+    diff = odc_frame_model::tdiff_job(item.comp, item.written, item.four_byte);
+    chk.note($sformatf(
+             "difference %0d (0x%08h) reaches the servo in clock %0d",
+             $signed(
+                 odc_frame_model::saturate32(diff)
+             ),
+             odc_frame_model::saturate32(
+                 diff
+             ),
+             arrival
+             ));
+    if (!odc_frame_model::fits32(diff)) svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+    svmodel.servo_difference(arrival, odc_frame_model::saturate32(diff));
+    servo_last_arrival = arrival;
+    servo_last_tdiff   = int'($signed(odc_frame_model::saturate32(diff)));
+    servo_applied++;
+  end
+endfunction
+
+// A 4-byte difference takes one sequencer operation less than an 8-byte one
+function automatic longint unsigned servo_arrival(servo_frame_t item);
+  return item.end_edge + (item.four_byte ? servo_latency4 : servo_latency);
+endfunction
+
+// Copy the model's time of an edge into the frame time line, so the frame
+// model stamps starts of frame with the trimmed time
+function automatic void servo_mirror(longint unsigned edge_num);
+  logic [95:0] value;
+  if (!svmodel.time_base.known(edge_num)) return;
+  value = svmodel.time_base.at(edge_num);
+  if (ftime.at(edge_num) !== value) ftime.anchor(edge_num, value, svmodel.time_base.trim);
+endfunction
+
+// Register access
+
+// Check that an access took three clocks, so its register-path clock is
+// the one before pready
+function automatic void servo_check_timing(apb_result_t result);
+  chk.check(result.completed && result.done_edge == result.setup_edge + 2, $sformatf(
+            "APB 0x%03h with setup at %0d completes at %0d without waiting",
+            result.addr,
+            result.setup_edge,
+            result.done_edge
+            ));
+endfunction
+
+task automatic servo_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  apb_result_t result;
+  logic        expected_err;
+  apb.access(1'b1, addr, data, strb, result);
+  servo_check_timing(result);
+  svmodel.write(addr, data, strb, result.done_edge - 1, expected_err);
+  chk.check(result.slverr === expected_err, $sformatf("write 0x%03h pslverr", addr));
+endtask
+
+// Read and compare with the model; path is the register-path clock, or 0
+// for the next free one
+task automatic servo_read(logic [11:0] addr, string what, longint unsigned path = 0,
+                          output logic [31:0] data);
+  apb_result_t        result;
+  logic        [31:0] expected;
+  logic        [31:0] care;
+  logic               expected_err;
+  if (path != 0) clk_rst.before_edge(path - 1);
+  apb.access(1'b0, addr, '0, 4'h0, result);
+  servo_check_timing(result);
+  if (path != 0)
+    chk.check(result.done_edge - 1 == path, $sformatf(
+              "%s read 0x%03h on the path in clock %0d, wanted %0d",
+              what,
+              addr,
+              result.done_edge - 1,
+              path
+              ));
+  svmodel.read(addr, result.done_edge - 1, expected, care, expected_err);
+  servo_reads++;
+  chk.check(!$isunknown(result.rdata) && ((result.rdata ^ expected) & care) == 0, $sformatf(
+            "%s read 0x%03h in clock %0d: seen 0x%08h, expected 0x%08h (mask 0x%08h)",
+            what,
+            addr,
+            result.done_edge - 1,
+            result.rdata,
+            expected,
+            care
+            ));
+  data = result.rdata;
+endtask
+
+task automatic servo_check(logic [11:0] addr, string what, longint unsigned path = 0);
+  logic [31:0] data;
+  servo_read(addr, what, path, data);
+endtask
+
+// All 96 bits of the time in one clock
+task automatic servo_check_time(string what, longint unsigned path = 0);
+  servo_check(REG_SYSTIME_LO, {what, " SYSTIME_LO"}, path);
+  servo_check(REG_SYSTIME_HI, {what, " SYSTIME_HI"});
+  servo_check(REG_SYSTIME_FRAC, {what, " SYSTIME_FRAC"});
+endtask
+
+task automatic servo_check_all(string what);
+  servo_check(REG_TRIM, {what, " TRIM"});
+  servo_check(REG_SERVO_STATUS, {what, " SERVO_STATUS"});
+  servo_check(REG_IRQ_STATUS, {what, " IRQ_STATUS"});
+  servo_check_time(what);
+endtask
+
+// Clear every sticky bit of SERVO_STATUS and IRQ_STATUS
+task automatic servo_clear_status();
+  servo_write(REG_SERVO_STATUS, 32'hF0);
+  servo_write(REG_IRQ_STATUS, 32'h7FFF);
+endtask
+
+// Time commands; the frame model learns of each landing for its stale checks
+task automatic servo_step(logic [63:0] delta);
+  servo_write(REG_STEP_LO, delta[31:0]);
+  servo_write(REG_STEP_HI, delta[63:32]);
+  if (delta != 0) fmodel.step(apb.last.done_edge + 2, apb.last.done_edge + 2);
+endtask
+
+task automatic servo_load(logic [63:0] value);
+  servo_write(REG_LOAD_LO, value[31:0]);
+  servo_write(REG_LOAD_HI, value[63:32]);
+  fmodel.step(apb.last.done_edge + 2, apb.last.done_edge + 2);
+endtask
+
+// Offset write, whose step lands at a clock the specification leaves to the
+// sequencer; wait until it has landed
+task automatic servo_offset(logic [63:0] value);
+  servo_write(REG_OFFSET_LO, value[31:0]);
+  servo_write(REG_OFFSET_HI, value[63:32]);
+  fmodel.host_write_offset(apb.last.done_edge - 1, value);
+  frame_take_steps();
+  clk_rst.clocks(svmodel.OFFSET_WINDOW + 4);
+endtask
+
+// Frames
+
+// Schedule a frame whose 8-byte (or 4-byte) reference write makes a
+// difference near e_target; returns the edge that samples its frame end
+function automatic longint unsigned servo_frame_at(longint unsigned sof_edge,
+                                                   longint signed e_target, bit four_byte = 1'b0);
+  odc_datagram_t       dgs        [$];
+  servo_frame_t        item;
+  ts_t                 comp;
+  ts_t                 written_ts;
+  logic          [3:0] code;
+  code = 4'($urandom);
+  comp = frame_predict_comp(sof_edge, code);
+  written_ts = comp - ts_t'(e_target) - ts_t'(8'h80);
+  item.sof_edge = sof_edge;
+  item.written = written_ts[71:8];
+  item.four_byte = four_byte;
+  if (four_byte) item.written[63:32] = '0;
+  item.comp = '0;
+  item.comp_taken = 1'b0;
+  dgs.push_back(frame_dg_write(REG_SYSTIME_LO, item.written, four_byte ? 4 : 8, 0));
+  item.end_edge = frame_send(sof_edge, code, dgs, 12, 1'b1, servo_fpu);
+  servo_frames.push_back(item);
+  servo_last_end = item.end_edge;
+  return item.end_edge;
+endfunction
+
+// First start of frame that keeps the spacing after the last frame end
+function automatic longint unsigned servo_next_sof();
+  longint unsigned sof;
+  sof = tb_if.cycle + 8;
+  if (sof < servo_last_end + 50) sof = servo_last_end + 50;
+  return sof;
+endfunction
+
+// Frame starting soon; returns the clock in which its difference reaches the servo
+task automatic servo_diff(longint signed e_target, output longint unsigned arrival,
+                          input bit four_byte = 1'b0);
+  void'(servo_frame_at(servo_next_sof(), e_target, four_byte));
+  arrival = servo_arrival(servo_frames[$]);
+endtask
+
+// Read every servo register by datagram and compare each byte with the
+// model's value when its group is read on the register path
+task automatic servo_dg_reads(string what);
+  odc_datagram_t          dgs      [$];
+  longint unsigned        sof;
+  longint unsigned        strobe   [$];
+  logic            [11:0] addr     [$];
+  int                     position;
+  sof = servo_next_sof();
+  position = 0;
+  for (logic [11:0] group = REG_SERVO_STATUS; group <= REG_FREQ_ALARM; group += 12'h8) begin
+    dgs.push_back(frame_dg_read(group, 8, position));
+    for (int i = 0; i < 8; i++) begin
+      strobe.push_back(sof + longint'(servo_fpu.byte_clock(position + i)));
+      addr.push_back(group + 12'(i));
+    end
+    position += 8;
+  end
+  servo_last_end = frame_send(sof, 4'($urandom), dgs, position + 2, 1'b1, servo_fpu);
+  foreach (strobe[k]) begin
+    logic [63:0] group_data;
+    longint unsigned path;
+    clk_rst.before_edge(strobe[k] + DG_RD_LATENCY);
+
+    // The first byte of a group reads it on the path two clocks after its strobe
+    path = strobe[k-int'(addr[k][2:0])] + 2;
+    group_data = svmodel.peek_group(addr[k][11:3], path);
+    if (addr[k] >= REG_FREQ_ALARM + 12'h4) group_data[63:32] = '0;
+    chk.check_eq($sformatf("%s datagram read of 0x%03h", what, addr[k]), tb_if.dg_rdata,
+                 group_data[8*addr[k][2:0]+:8]);
+  end
+endtask
+
+// Datagram writes of servo registers are ignored and counted
+task automatic servo_dg_writes(string what);
+  odc_datagram_t   dgs [$];
+  longint unsigned sof;
+  sof = servo_next_sof();
+  dgs.push_back(frame_dg_write(REG_HOST_TRIM, 64'h0000_0000_0012_3456, 4, 0));
+  dgs.push_back(frame_dg_write(REG_SERVO_STATUS, 64'hFF, 1, 4));
+  dgs.push_back(frame_dg_write(REG_FREQ_ALARM, 64'h7, 4, 5));
+  servo_last_end = frame_send(sof, 4'($urandom), dgs, 12, 1'b1, servo_fpu);
+  svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, servo_last_end + 8);
+  clk_rst.before_edge(servo_last_end + 10);
+  servo_check_all({what, " after datagram writes"});
+  for (logic [11:0] word = REG_SERVO_STATUS; word <= REG_FREQ_ALARM; word += 12'h4)
+    servo_check(word, {what, " after datagram writes"});
+  frame_check_reg({what, " DG_IGNORED"}, REG_DG_IGNORED);
+endtask
+
+// Check an update around its result clock a: the state before and after the
+// decision, the trim before and after it is presented, and the time.
+// Alternate reads fall on either side of each boundary.
+task automatic servo_observe(longint unsigned a, string what);
+  servo_read_phase++;
+  if (servo_read_phase % 2 == 0) begin
+    servo_check(REG_SERVO_STATUS, {what, " status in the decision clock"}, a + 1);
+    servo_check(REG_TRIM, {what, " trim before"}, a + 5);
+    servo_check(REG_TRIM, {what, " trim in its last clock"}, a + 8);
+    servo_check(REG_IRQ_STATUS, {what, " IRQ_STATUS"}, a + 11);
+  end else begin
+    servo_check(REG_SERVO_STATUS, {what, " status after the decision"}, a + 2);
+    servo_check(REG_IRQ_STATUS, {what, " IRQ_STATUS"}, a + 5);
+    servo_check(REG_TRIM, {what, " trim when first read"}, a + 9);
+    servo_check(REG_SERVO_STATUS, {what, " status with the frequency alarm"}, a + 12);
+  end
+  servo_check_time(what);
+endtask
+
+// Send a difference and check its update
+task automatic servo_update(longint signed e_target, string what, bit four_byte = 1'b0);
+  longint unsigned arrival;
+  servo_diff(e_target, arrival, four_byte);
+  clk_rst.before_edge(arrival - 2);
+  chk.note($sformatf("%s: difference near %0d arrives in clock %0d", what, e_target, arrival));
+  servo_observe(arrival, what);
+endtask
+
+// Set up
+
+// Reset the block and the models, then measure the clocks from a frame end
+// to the difference reaching the servo
+task automatic servo_setup(logic [14:0] irq_enable = SERVO_IRQ_BITS);
+  if (svmodel == null)
+    svmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
+  if (servo_fpu == null) servo_fpu = new(42, 1'b0);
+  servo_env_on = 1'b0;
+  servo_irq_check_en = 1'b0;
+  servo_frames.delete();
+  servo_last_end = 0;
+  frame_setup();
+  svmodel.reset(frame_reset_edge);
+  servo_env_on = 1'b1;
+  if (servo_latency == 0) begin
+    servo_calibrate(1'b0);
+    servo_calibrate(1'b1);
+    chk.check(servo_latency4 + 1 == servo_latency,
+              "a 4-byte difference arrives one clock before an 8-byte one");
+  end
+  servo_write(REG_IRQ_ENABLE, 32'(irq_enable));
+  servo_irq_check_en = 1'b1;
+endtask
+
+// The clock of an applied difference is the TIME_DIFF event, two clocks
+// before o_irq rises. It is fixed by the datagram engine and the sequencer,
+// so one frame measures it for the run.
+task automatic servo_calibrate(bit four_byte);
+  longint unsigned end_edge;
+  longint unsigned rise;
+  servo_write(REG_IRQ_ENABLE, 32'(1) << IRQ_TIME_DIFF);
+  end_edge = servo_frame_at(servo_next_sof(), 0, four_byte);
+  rise = 0;
+  while (rise == 0 && tb_if.cycle < end_edge + SEQ_BUDGET + 20) begin
+    @(posedge clk);
+    if (tb_if.irq === 1'b1) rise = tb_if.cycle + 1;
+  end
+  chk.check(rise > end_edge + 2 && rise <= end_edge + SEQ_BUDGET + 3, $sformatf(
+            "TIME_DIFF event within the sequencer's budget after the frame end at %0d", end_edge));
+  if (rise <= end_edge + 2) $fatal(1, "servo_calibrate: no TIME_DIFF event");
+  if (four_byte) servo_latency4 = rise - 2 - end_edge;
+  else servo_latency = rise - 2 - end_edge;
+  chk.note($sformatf(
+           "a %0d-byte difference reaches the servo %0d clocks after its frame end",
+           four_byte ? 4 : 8,
+           rise - 2 - end_edge
+           ));
+
+  // Hand the calibration frame to the model and clear its event
+  servo_take_frames(rise);
+  clk_rst.clocks(2);
+  servo_write(REG_IRQ_STATUS, 32'h7FFF);
+endtask
+
+task automatic servo_finish(string what);
+  frame_finish();
+  clk_rst.clocks(20);
+  servo_check_all({what, " at the end"});
+  chk.note($sformatf(
+           "%0d differences applied, %0d stale, %0d updates and %0d moves in the model, %0d reads, o_irq compared in %0d clocks",
+           servo_applied,
+           servo_stale,
+           svmodel.servo.updates,
+           svmodel.servo.moves,
+           servo_reads,
+           servo_irq_checked
+           ));
+  chk.check(servo_irq_checked != 0, "o_irq compared with the model");
+  servo_irq_check_en = 1'b0;
+  servo_env_on = 1'b0;
+endtask
+
+// Program the servo registers
+task automatic servo_program(logic [31:0] gain, logic [22:0] slew_acq, logic [22:0] slew_track,
+                             logic [15:0] lock_count = 16, logic [23:0] ref_timeout = 24'h10_0000,
+                             logic [15:0] lock_thresh = 512, logic [23:0] unlock_thresh = 25_600);
+  servo_write(REG_SERVO_GAIN, gain);
+  servo_write(REG_SLEW_ACQ, {9'b0, slew_acq});
+  servo_write(REG_SLEW_TRACK, {9'b0, slew_track});
+  servo_write(REG_LOCK_COUNT, {16'b0, lock_count});
+  servo_write(REG_REF_TIMEOUT, {8'b0, ref_timeout});
+  servo_write(REG_LOCK_THRESH, {16'b0, lock_thresh});
+  servo_write(REG_UNLOCK_THRESH, {8'b0, unlock_thresh});
+endtask
+
+function automatic logic [31:0] servo_gain_word(int acq_p, int acq_i, int trk_p, int trk_i);
+  return {3'b0, 5'(trk_i), 3'b0, 5'(trk_p), 3'b0, 5'(acq_i), 3'b0, 5'(acq_p)};
+endfunction
+
+// Trim as TRIM reads it now, from the block
+task automatic servo_trim_now(output int signed value);
+  logic [31:0] data;
+  servo_read(REG_TRIM, "trim", 0, data);
+  value = int'($signed(data));
+endtask
+
+task automatic servo_state_now(output logic [1:0] state);
+  logic [31:0] data;
+  servo_read(REG_SERVO_STATUS, "state", 0, data);
+  state = data[1:0];
+endtask
+
+// Tests
+
+// DR-2: from rest a node that is ahead slows down and one behind speeds up
+task automatic servo_sign();
+  longint signed e_list[$] = '{256, -512, 25_600, -25_600, 1, -256, 2_000_000, -2_000_000};
+  foreach (e_list[k]) begin
+    int signed trim_seen;
+    longint unsigned arrival;
+    servo_setup();
+    servo_write(REG_CTRL, 32'h1);
+    servo_diff(e_list[k], arrival);
+    clk_rst.before_edge(arrival - 2);
+    servo_observe(arrival, $sformatf("lone difference near %0d", e_list[k]));
+    servo_trim_now(trim_seen);
+    chk.note($sformatf("difference %0d from rest: trim %0d", servo_last_tdiff, trim_seen));
+    chk.check(servo_last_tdiff != 0 && (e_list[k] > 0) == (servo_last_tdiff > 0),
+              "difference of the intended sign");
+    if (servo_last_tdiff > 0) chk.check(trim_seen < 0, "a node ahead slows down");
+    else chk.check(trim_seen > 0, "a node behind speeds up");
+    servo_finish("sign");
+  end
+endtask
+
+// DR-7: gains at both ends of their range and differences that saturate
+task automatic servo_gains();
+  int p_list[$] = '{-16, 15, 0, -1, 9, 14};
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(servo_gain_word(15, 15, -16, -16), 23'h7F_FFFF, 23'h7F_FFFF, 16'd2);
+  chk.note("acquire gains 15, track gains -16");
+  servo_update(1_000, "p and i 15, small e");
+  servo_update(-1_000, "p and i 15, small negative e");
+  servo_update(2_000_000, "p and i 15, saturating shift");
+  servo_update(200, "into track");
+  servo_update(100, "track with -16");
+  servo_update(-100, "track with -16, negative");
+  servo_update(-60_000, "unlock, back to acquire with 15");
+
+  chk.note("differences beyond the 32-bit range saturate TIME_DIFF");
+  servo_update(64'sd1 <<< 40, "positive saturation");
+  servo_update(-(64'sd1 <<< 40), "negative saturation");
+  servo_update(64'sd1 <<< 33, "positive saturation, 8 bytes");
+  servo_update(2_147_483_000, "near the largest e");
+
+  foreach (p_list[a]) begin
+    servo_write(REG_SERVO_GAIN, servo_gain_word(
+                p_list[a],
+                p_list[(a+1)%p_list.size()],
+                p_list[(a+2)%p_list.size()],
+                p_list[(a+3)%p_list.size()]
+                ));
+    servo_update((a % 2 == 0) ? 70_000 : -5_000_000, $sformatf("gains from %0d", p_list[a]));
+    servo_update(-30, $sformatf("small e, gains from %0d", p_list[a]), a % 2 == 1);
+  end
+  servo_finish("gains");
+endtask
+
+// DR-6: in free-run a host trim write moves the trim by at most SLEW_ACQ per
+// FREERUN_INTERVAL
+task automatic servo_freerun();
+  int signed previous;
+  int signed seen;
+  longint slew;
+  longint interval;
+  longint unsigned previous_clock;
+  int signed targets[$] = '{2_000_000, -3_000_000, 4_194_303, -4_194_304, 77};
+  servo_setup();
+  slew = 40_000;
+  interval = 60;
+  servo_write(REG_SLEW_ACQ, slew);
+  servo_write(REG_FREERUN_INTERVAL, interval);
+  foreach (targets[k]) begin
+    if (k == 3) servo_write(REG_TRIM_CLAMP, 1_500_000);
+    if (k == 4) begin
+      servo_write(REG_FREERUN_INTERVAL, 3);
+      interval = FREERUN_MIN;
+    end
+    chk.note($sformatf("host trim %0d", targets[k]));
+    servo_write(REG_HOST_TRIM, targets[k]);
+    servo_trim_now(previous);
+    previous_clock = apb.last.done_edge;
+    for (int n = 0; n < 120; n++) begin
+      longint moves_possible;
+      clk_rst.clocks($urandom_range(interval));
+      servo_trim_now(seen);
+
+      // At most one move per interval, each by at most the slew limit
+      moves_possible = (longint'(apb.last.done_edge - previous_clock) + interval - 1) / interval;
+      chk.check(
+          longint'(seen) - longint'(previous) <= moves_possible * slew &&
+                longint'(previous) - longint'(seen) <= moves_possible * slew,
+          $sformatf(
+          "trim moved from %0d to %0d in %0d clocks",
+          previous,
+          seen,
+          apb.last.done_edge - previous_clock
+          ));
+      chk.check(seen <= TRIM_CLAMP_MAX && seen >= -TRIM_CLAMP_MAX, "trim within 500 ppm");
+      previous = seen;
+      previous_clock = apb.last.done_edge;
+      if (n % 16 == 0) servo_check_all("free-run");
+    end
+  end
+
+  // The time follows every move, bit-exact
+  servo_check_all("free-run end");
+  chk.check(svmodel.servo.moves > 100, "free-run moves made");
+  servo_finish("free-run");
+endtask
+
+// Lock counting, unlock, alarms with sticky bits, interrupts and masking
+task automatic servo_lock();
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd3, 24'h10_0000, 16'd512, 24'd25_600);
+  servo_write(REG_PHASE_ALARM, 20_000);
+  servo_write(REG_FREQ_ALARM, 100_000);
+  servo_update(300, "enter acquire");
+  servo_update(100, "small 1");
+  servo_update(-100, "small 2");
+  servo_update(700, "not small, count restarts");
+  servo_update(-500, "small 1 again");
+  servo_update(5, "small 2 again");
+  servo_update(-5, "lock");
+  servo_update(20_000, "large but under the unlock threshold");
+  servo_update(-25_600, "at the unlock threshold");
+  servo_update(30_000, "unlock and phase alarm");
+  servo_check_all("after the unlock");
+
+  // Clear the sticky bits, then mask the interrupts
+  servo_clear_status();
+  servo_check_all("after the clear");
+  servo_write(REG_IRQ_ENABLE, 32'(15'(1) << IRQ_LOCK));
+  servo_update(-40_000, "phase alarm masked");
+  servo_update(100, "small");
+  servo_update(100, "small");
+  servo_update(100, "lock, interrupt enabled");
+  servo_write(REG_IRQ_ENABLE, 32'(SERVO_IRQ_BITS));
+  servo_check_all("unmasked");
+  servo_clear_status();
+
+  // Lock count of zero acts as one, and a frequency alarm from a large trim
+  servo_write(REG_LOCK_COUNT, 0);
+  servo_update(2_000_000, "unlock with a large trim");
+  servo_update(10, "relock with a count of zero");
+  servo_write(REG_FREQ_ALARM, 0);
+  servo_update(-10, "frequency alarm at zero");
+  servo_write(REG_PHASE_ALARM, 32'hFFFF_FFFF);
+  servo_write(REG_FREQ_ALARM, 23'h7F_FFFF);
+  servo_update(64'sd1 <<< 40, "reset limits never alarm");
+
+  // A clear in the clock that sets the bit leaves it set
+  servo_write(REG_PHASE_ALARM, 1_000);
+  for (int k = 0; k < 4; k++) begin
+    longint unsigned arrival;
+    servo_clear_status();
+    servo_diff((k % 2 == 0) ? 40_000 : -40_000, arrival);
+    if (k < 2) begin
+      clk_rst.before_edge(arrival + longint'(k));
+      servo_write(REG_SERVO_STATUS, 32'h10);
+    end else begin
+      clk_rst.before_edge(arrival + longint'(k) - 1);
+      servo_write(REG_IRQ_STATUS, 32'(1) << IRQ_PHASE_ALARM);
+    end
+    servo_check_all($sformatf("clear %0d clocks after the result", k + 1));
+  end
+  servo_dg_reads("locked");
+  servo_dg_writes("locked");
+  chk.check(servo_track_seen, "track reached");
+  servo_finish("lock");
+endtask
+
+// Difference of the last scheduled frame, known once its start of frame has
+// been stamped
+task automatic servo_diff_known(longint signed e_target, output longint unsigned arrival,
+                                output longint e_abs);
+  ts_t diff;
+  servo_diff(e_target, arrival);
+  clk_rst.before_edge(servo_frames[$].sof_edge + 2);
+  diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written,
+                                    servo_frames[$].four_byte);
+  e_abs = longint'($signed(odc_frame_model::saturate32(diff)));
+  if (e_abs < 0) e_abs = -e_abs;
+endtask
+
+// Thresholds and alarm limits equal to the value they compare with, and one below
+task automatic servo_bounds();
+  longint unsigned arrival;
+  longint e_abs;
+  longint trim_abs;
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd1, 24'h10_0000);
+  servo_update(-3_000, "acquire");
+  for (int k = 0; k < 2; k++) begin
+    chk.note(k == 0 ? "lock threshold equal to |e|" : "lock threshold one above |e|");
+    servo_diff_known(-(400 + k * 300), arrival, e_abs);
+    servo_write(REG_LOCK_THRESH, e_abs + k);
+    servo_write(REG_PHASE_ALARM, e_abs - k);
+    clk_rst.before_edge(arrival - 2);
+    servo_observe(arrival, "lock threshold");
+  end
+  for (int k = 0; k < 2; k++) begin
+    chk.note(k == 0 ? "unlock threshold equal to |e|" : "unlock threshold one below |e|");
+    servo_diff_known(-(5_000 + k * 300), arrival, e_abs);
+    servo_write(REG_UNLOCK_THRESH, e_abs - k);
+    clk_rst.before_edge(arrival - 2);
+    servo_observe(arrival, "unlock threshold");
+  end
+  for (int k = 0; k < 2; k++) begin
+    chk.note(k == 0 ? "frequency limit equal to |trim|" : "frequency limit one below |trim|");
+    servo_diff(-(9_000 + k * 400), arrival);
+
+    // Take the update's trim from the model once it is decided
+    clk_rst.before_edge(arrival + 4);
+    trim_abs = svmodel.servo.writes[$].result.trim;
+    if (trim_abs < 0) trim_abs = -trim_abs;
+    servo_write(REG_FREQ_ALARM, trim_abs - k);
+    servo_check_all("frequency limit");
+  end
+  servo_finish("bounds");
+endtask
+
+// Reference lost into holdover with the trim frozen, or into free-run when
+// holdover is not built, and back to acquire at the next difference
+task automatic servo_holdover();
+  int signed frozen;
+  int signed seen;
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd2, 24'd3_000);
+  servo_write(REG_FREERUN_INTERVAL, 50);
+  servo_write(REG_HOST_TRIM, 23'h7F_0000);
+  servo_update(-40_000, "enter acquire");
+  servo_update(100, "small");
+  servo_update(100, "lock");
+  servo_update(-30, "track");
+  chk.note($sformatf("no difference for %0d clocks", 3_000));
+  servo_check(REG_SERVO_STATUS, "state in the clock of the loss", servo_last_arrival + 3_000 + 1);
+  servo_check(REG_SERVO_STATUS, "state after the loss", servo_last_arrival + 3_000 + 4);
+  servo_check_all("lost");
+  servo_trim_now(frozen);
+  for (int n = 0; n < 10; n++) begin
+    clk_rst.clocks(200);
+    servo_trim_now(seen);
+    if (HOLDOVER_EN) chk.check(seen == frozen, $sformatf("trim frozen in holdover: %0d", seen));
+  end
+  servo_check_all("holdover");
+  servo_dg_reads("after the loss");
+  if (HOLDOVER_EN) chk.check(servo_holdover_seen, "holdover reached");
+  else chk.check(!servo_holdover_seen, "no holdover without HOLDOVER_EN");
+  servo_update(500, "reference back");
+  servo_update(-200, "small");
+  servo_update(100, "lock again");
+
+  // Lost again from acquire, then a step returns to acquire
+  servo_write(REG_REF_TIMEOUT, 700);
+  servo_update(90_000, "unlock");
+  servo_check(REG_SERVO_STATUS, "first clock after the loss", servo_last_arrival + 700 + 2);
+  servo_check_all("lost from acquire");
+  servo_step(64'd1_000);
+  clk_rst.clocks(6);
+  servo_check_all("step after the loss");
+  clk_rst.clocks(750);
+  servo_check_all("lost after the step");
+  servo_finish("holdover");
+endtask
+
+// CTRL.REFERENCE and CTRL.SERVO_EN changed in mid-run, and a host step while tracking
+task automatic servo_ctrl();
+  longint unsigned arrival;
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd2, 24'd20_000);
+  servo_write(REG_FREERUN_INTERVAL, 40);
+  servo_write(REG_HOST_TRIM, 500_000);
+  servo_update(-50_000, "acquire");
+  servo_update(-20, "small");
+  servo_update(-10, "lock");
+  servo_check_all("tracking");
+
+  chk.note("reference set while tracking");
+  servo_write(REG_CTRL, 32'h3);
+  clk_rst.clocks(2);
+  servo_check_all("reference");
+  servo_update(-30_000, "difference on the reference node");
+  clk_rst.clocks(300);
+  servo_check_all("reference moves toward the host trim");
+  servo_write(REG_CTRL, 32'h1);
+  servo_check_all("servo enabled again waits");
+  servo_update(-800, "back to acquire");
+  servo_update(-50, "small");
+  servo_update(-50, "lock");
+
+  chk.note("host step while tracking");
+  servo_step(64'd5_000);
+  clk_rst.clocks(2);
+  servo_check_all("after the step");
+  servo_update(-40, "acquire after the step");
+
+  chk.note("servo disabled in mid-run");
+  servo_write(REG_CTRL, 32'h0);
+  servo_check_all("disabled");
+  servo_update(10_000, "difference while disabled");
+  servo_write(REG_FREERUN_INTERVAL, 8);
+  for (int k = 0; k < 4; k++) servo_update(2_000 * k - 3_000, "difference during a move");
+  servo_write(REG_FREERUN_INTERVAL, 40);
+  servo_step(-64'sd3);
+  servo_check_all("step while disabled");
+  servo_write(REG_CTRL, 32'h1);
+  servo_step(64'd2);
+  servo_check_all("step while enabled in free-run");
+  servo_update(1_000, "difference after the step");
+
+  chk.note("reference set in the clock before a result");
+  servo_diff(-2_000, arrival);
+  clk_rst.before_edge(arrival - 2);
+  servo_write(REG_CTRL, 32'h3);
+  servo_write(REG_CTRL, 32'h1);
+  servo_check_all("reference around the result");
+  servo_update(-900, "acquire again");
+  servo_diff(-2_000, arrival);
+  clk_rst.before_edge(arrival - 1);
+  servo_write(REG_CTRL, 32'h0);
+  servo_check_all("servo disabled in the result clock");
+
+  // The reference bit of the result clock decides whether the servo gets it
+  chk.note("reference cleared in the clock after a result");
+  servo_write(REG_CTRL, 32'h3);
+  servo_diff(-2_000, arrival);
+  clk_rst.before_edge(arrival - 1);
+  servo_write(REG_CTRL, 32'h1);
+  servo_check_all("reference cleared after the result");
+  servo_update(-2_000, "next difference");
+  servo_finish("control");
+endtask
+
+// DR-11: a reference node and a follower with the servo disabled, each given
+// a time load and an offset write, stay in free-run and never reach holdover
+task automatic servo_dr11();
+  logic [31:0] ctrl_values[2] = '{32'h3, 32'h0};
+  logic [ 1:0] state;
+  foreach (ctrl_values[k]) begin
+    servo_setup();
+    servo_write(REG_REF_TIMEOUT, 500);
+    servo_write(REG_CTRL, ctrl_values[k]);
+    chk.note(k == 0 ? "reference node" : "follower with the servo disabled");
+    servo_load(64'h0000_0001_2345_6789);
+    clk_rst.clocks(8);
+    servo_check_all("after the load");
+    servo_offset(64'd40_000);
+    servo_check_all("after the offset write");
+    servo_update(3_000, "difference");
+    clk_rst.clocks(1_200);
+    servo_check_all("after the timeout");
+    servo_state_now(state);
+    chk.check(state == SERVO_FREE_RUN, $sformatf("free-run after the timeout, state %0d", state));
+    chk.check(svmodel.servo.state == SERVO_FREE_RUN, "model in free-run");
+    chk.check(!servo_holdover_seen, "holdover never reached");
+    servo_finish("DR-11");
+  end
+  servo_holdover_seen = 1'b0;
+endtask
+
+// Steps and control changes in every clock around an update: a difference
+// dropped by a step in its decision clock, updates discarded while they run.
+// Each case starts from reset, so one disagreement does not carry over.
+task automatic servo_meet_start();
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd100, 24'h10_0000);
+  servo_update(-30_000, "acquire");
+endtask
+
+// Trim on both sides of the clock it is presented, then the time
+task automatic servo_meet_observe(longint unsigned a, string what);
+  if (tb_if.cycle + 2 <= a + 9) servo_check(REG_TRIM, {what, " trim when first read"}, a + 9);
+  servo_check_all(what);
+endtask
+
+// A host step landing offset clocks after the clock in which a difference
+// reaches the servo
+task automatic servo_meet_step(int offset);
+  longint unsigned arrival;
+  servo_meet_start();
+  servo_diff(-20_000 + offset * 1_000, arrival);
+  chk.note($sformatf(
+           "step landing in clock %0d, %0d clocks after the result in clock %0d",
+           arrival + longint'(offset),
+           offset,
+           arrival
+           ));
+
+  // A host step lands three clocks after its high-word write is on the path
+  clk_rst.before_edge(arrival + longint'(offset) - 7);
+  servo_step(64'd100 + longint'(offset));
+  if (offset <= 1) servo_observe(arrival, $sformatf("step at %0d", offset));
+  else servo_meet_observe(arrival, $sformatf("step at %0d", offset));
+  clk_rst.clocks(20);
+  servo_check_all("after");
+  servo_finish("meet");
+endtask
+
+// A step in the result clock itself, with its neighbours
+task automatic servo_step_result();
+  for (int offset = -1; offset <= 1; offset++) servo_meet_step(offset);
+endtask
+
+task automatic servo_meet();
+  longint unsigned arrival;
+  for (int offset = -2; offset <= 9; offset++) if (offset != 0) servo_meet_step(offset);
+  for (int offset = 2; offset <= 6; offset += 2) begin
+    servo_meet_start();
+    chk.note($sformatf(
+             "first update after a step from free-run, discarded by a step %0d clocks after its result",
+             offset
+             ));
+    servo_write(REG_CTRL, 32'h0);
+    servo_write(REG_HOST_TRIM, 23'h10_0000);
+    servo_write(REG_FREERUN_INTERVAL, 8);
+    clk_rst.clocks(60);
+    servo_write(REG_SLEW_ACQ, 23'h7F_FFFF);
+    servo_write(REG_CTRL, 32'h1);
+    servo_step(64'd7);
+    servo_diff(9_000, arrival);
+    clk_rst.before_edge(arrival + longint'(offset) - 7);
+    servo_step(64'd9);
+    servo_meet_observe(arrival, "discarded first update");
+    servo_update(-300, "update after the discarded one");
+    servo_update(-300, "second update");
+    servo_finish("meet");
+  end
+  for (int offset = 0; offset <= 8; offset++) begin
+    servo_meet_start();
+    chk.note($sformatf("servo disabled %0d clocks after the result", offset));
+    servo_diff(15_000 - offset * 1_000, arrival);
+    clk_rst.before_edge(arrival + longint'(offset) - 2);
+    servo_write(REG_CTRL, 32'h0);
+    servo_write(REG_CTRL, 32'h1);
+    servo_meet_observe(arrival, $sformatf("control at %0d", offset));
+    servo_update(-100, "back to acquire");
+    servo_finish("meet");
+  end
+endtask
+
+// Differences close to the closest spacing the byte interface allows (bytes
+// on consecutive clocks, the frame end in the clock after the last byte, 42
+// clocks from a start of frame to its first byte and from a frame end to the
+// next start): each update runs to its end and nothing is dropped
+task automatic servo_spacing();
+  longint unsigned sof;
+  longint unsigned end_edge;
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_write(REG_LOCK_COUNT, 3);
+  sof = servo_next_sof();
+  for (int k = 0; k < 16; k++) begin
+    servo_frame_t item;
+    ts_t comp;
+    ts_t written_ts;
+    odc_slot_t slot;
+    comp = frame_predict_comp(sof, 4'd3);
+    written_ts = comp - ts_t'(k * 300 - 2_000) - ts_t'(8'h80);
+    item.sof_edge = sof;
+    item.written = {32'h0, written_ts[39:8]};
+    item.four_byte = 1'b1;
+    item.comp_taken = 1'b0;
+    frame_put_sof(0, sof, 4'd3);
+    for (int b = 0; b < 4; b++) begin
+      slot = '{
+          at: 0,
+          frame_end: 1'b0,
+          ok: 1'b0,
+          addr: REG_SYSTIME_LO + 12'(b),
+          rd: 1'b0,
+          wr: 1'b1,
+          wdata: item.written[8*b+:8]
+      };
+      frame_put_slot(sof + 42 + b, slot);
+    end
+    slot = '{at: 0, frame_end: 1'b1, ok: 1'b1, addr: '0, rd: 1'b0, wr: 1'b0, wdata: 8'h00};
+    end_edge = sof + 46;
+    frame_put_slot(end_edge, slot);
+    item.end_edge = end_edge;
+    servo_frames.push_back(item);
+    sof = end_edge + 42;
+  end
+  chk.note($sformatf("16 differences %0d clocks apart", 88));
+  clk_rst.before_edge(end_edge + servo_latency + 20);
+  servo_check_all("after close differences");
+  chk.check(svmodel.servo.dropped == 0, "no difference dropped at the byte-interface spacing");
+  chk.check(svmodel.servo.updates >= 16, "every difference updated");
+  servo_finish("spacing");
+endtask
+
+// Random differences, gains, clamps, slews, control changes and steps, with
+// reset in mid-run
+task automatic servo_random();
+  int unsigned ops;
+  int unsigned resets;
+  if (!$value$plusargs("OPS=%d", ops)) ops = 400;
+  resets = 0;
+  servo_setup(15'($urandom) | SERVO_IRQ_BITS);
+  servo_write(REG_CTRL, 32'h1);
+  for (int unsigned n = 0; n < ops; n++) begin
+    int unsigned   pick;
+    longint signed e;
+    pick = $urandom_range(99);
+    case ($urandom_range(
+        6
+    ))
+      0: e = longint'($urandom_range(1_000)) - 500;
+      1: e = longint'($urandom_range(60_000)) - 30_000;
+      2: e = longint'($signed($urandom));
+      3: e = (longint'($urandom_range(1)) * 2 - 1) * (64'sd1 <<< $urandom_range(41, 31));
+      default: e = longint'($urandom_range(8_000)) - 4_000;
+    endcase
+    if (pick >= 45) chk.note($sformatf("random %0d: operation %0d", n, pick));
+    if (pick < 45) begin
+      servo_update(e, $sformatf("random %0d", n), $urandom_range(3) == 0);
+    end else if (pick < 55) begin
+      longint unsigned arrival;
+      servo_diff(e, arrival);
+      clk_rst.clocks($urandom_range(400));
+    end else if (pick < 62) begin
+      servo_write(REG_SERVO_GAIN, $urandom & 32'h1F1F_1F1F);
+    end else if (pick < 66) begin
+      servo_write(REG_TRIM_CLAMP, ($urandom_range(3) == 0) ? $urandom : $urandom_range(4_200_000));
+    end else if (pick < 70) begin
+      servo_write(($urandom_range(1) == 0) ? REG_SLEW_ACQ : REG_SLEW_TRACK, ($urandom_range(3
+                  ) == 0) ? $urandom : $urandom_range(200_000));
+    end else if (pick < 74) begin
+      servo_write(REG_LOCK_COUNT, $urandom_range(6));
+      servo_write(REG_LOCK_THRESH, $urandom_range(3_000));
+      servo_write(REG_UNLOCK_THRESH, $urandom_range(100_000));
+    end else if (pick < 78) begin
+      servo_write(REG_REF_TIMEOUT, ($urandom_range(3) == 0) ? $urandom_range(9) : $urandom_range(
+                  4_000));
+      servo_write(REG_FREERUN_INTERVAL, $urandom_range(300));
+    end else if (pick < 81) begin
+      servo_write(REG_HOST_TRIM, $urandom);
+    end else if (pick < 84) begin
+      servo_write(REG_PHASE_ALARM, $urandom_range(100_000));
+      servo_write(REG_FREQ_ALARM, $urandom_range(4_500_000));
+    end else if (pick < 89) begin
+      servo_write(REG_CTRL, ($urandom_range(2) == 0) ? $urandom_range(3) : 1);
+    end else if (pick < 92) begin
+      servo_step(longint'($urandom_range(2_000)) - 1_000);
+    end else if (pick < 95) begin
+      servo_write(REG_SERVO_STATUS, $urandom);
+      servo_write(REG_IRQ_STATUS, $urandom);
+      servo_write(REG_IRQ_ENABLE, 15'($urandom) | SERVO_IRQ_BITS);
+    end else if (pick < 99) begin
+      clk_rst.clocks($urandom_range(5_000));
+      servo_check_all("after a wait");
+    end else if (resets < 2) begin
+      // Reset while an update runs
+      longint unsigned arrival;
+      servo_diff(e, arrival);
+      clk_rst.before_edge(arrival + $urandom_range(10));
+      chk.note("reset in mid-run");
+      servo_setup(15'($urandom) | SERVO_IRQ_BITS);
+      servo_write(REG_CTRL, 32'h1);
+      resets++;
+    end
+  end
+  servo_finish("random");
+  chk.note($sformatf(
+           "%0d resets in mid-run, track %s, holdover %s, %0d dropped in the model",
+           resets,
+           servo_track_seen ? "reached" : "not reached",
+           servo_holdover_seen ? "reached" : "not reached",
+           svmodel.servo.dropped
+           ));
+  chk.check(servo_track_seen, "track reached");
+  chk.check(servo_holdover_seen == HOLDOVER_EN, "holdover reached exactly when it is built");
+endtask
+
+task automatic run_servo_test(string name, output bit found);
+  found = 1'b1;
+  servo_holdover_seen = 1'b0;
+  servo_track_seen = 1'b0;
+  case (name)
+    "servo_sign": servo_sign();
+    "servo_gains": servo_gains();
+    "servo_freerun": servo_freerun();
+    "servo_lock": servo_lock();
+    "servo_holdover": servo_holdover();
+    "servo_ctrl": servo_ctrl();
+    "servo_dr11": servo_dr11();
+    "servo_meet": servo_meet();
+    "servo_spacing": servo_spacing();
+    "servo_bounds": servo_bounds();
+    "servo_step_result": servo_step_result();
+    "servo_random": servo_random();
+    default: found = 1'b0;
+  endcase
+endtask
