@@ -107,6 +107,9 @@ module tb_top;
   `include "tests_host.svh"
   `include "tests_frame.svh"
   `include "tests_sync.svh"
+  `include "tests_latch.svh"
+  `include "tests_servo.svh"
+  `include "tests_irq.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -132,6 +135,9 @@ module tb_top;
     run_host_test(test_name, found);
     if (!found) run_frame_test(test_name, found);
     if (!found) run_sync_test(test_name, found);
+    if (!found) run_latch_test(test_name, found);
+    if (!found) run_servo_test(test_name, found);
+    if (!found) run_irq_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
     clk_rst.clocks(4);
