@@ -487,7 +487,6 @@ module odc_port_latch
       end
       default: o_reg_rsp = '0;
     endcase
-    if (!o_reg_rsp.hit) o_reg_rsp.rdata = '0;
   end
 
   assign o_irq_rx_done = irq_done_r;

@@ -516,7 +516,7 @@ module odc_sync
       GRP_CTRL:  reg_rdata = {32'h0, ctrl_rdata};
       GRP_STATUS: begin
         reg_hit   = ~i_reg_req.addr[2];
-        reg_rdata = reg_hit ? {32'h0, status_rdata} : '0;
+        reg_rdata = {32'h0, status_rdata};
       end
       GRP_START: reg_rdata = start_r;
       GRP_CYCLE: reg_rdata = {(32 - WIDTH_W)'(0), width_r, cycle_r};
