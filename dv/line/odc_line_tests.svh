@@ -1,0 +1,554 @@
+// Otley-DC line tests
+
+// Error statistics of the followers
+real    cycle_peak    [NODES];
+real    last_error    [NODES];
+real    stats_sum_sq  [NODES];
+real    stats_peak    [NODES];
+int     stats_count   [NODES];
+bit     stats_on;
+real    peak_history  [NODES][$];
+int     servo_state   [NODES];
+logic   [31:0] servo_status[NODES];
+logic   [31:0] trim_seen  [NODES];
+logic   [31:0] last_tdiff [NODES];
+bit     records_on;
+logic   [63:0] master_estimate;
+
+// Line layout and the servo settings of the specification's table
+task automatic line_defaults(int cycle);
+  cable_ns = '{12.55, 27.35, 51.85};
+  proc_ns = '{300.0, 310.0, 330.0};
+  ret_ns = '{140.0, 150.0, 160.0};
+  osc_nominal = '{100.0, -50.0, 35.0};
+  wander_step_ppm = 0.002;
+  cycle_ns = cycle;
+  sync_period_ns = 125000;
+  if (cycle == 125000) begin
+    gain_acq_p = 7;
+    gain_acq_i = 2;
+    gain_track_p = 6;
+    gain_track_i = 0;
+    slew_track = 2000;
+  end else begin
+    gain_acq_p = 9;
+    gain_acq_i = 4;
+    gain_track_p = 8;
+    gain_track_i = 2;
+    slew_track = 8000;
+  end
+  slew_acq = 161000;
+  trim_clamp = TRIM_CLAMP_MAX;
+  lock_thresh = 512;
+  unlock_thresh = 25600;
+  lock_count = 16;
+  ref_timeout = 32'h0010_0000;
+  records_on = 1'b0;
+  stats_on = 1'b0;
+  scenario_fd = 0;
+  foreach (node_fd[n]) node_fd[n] = 0;
+endtask
+
+// Open the record files and write the scenario's settings
+task automatic line_open_records();
+  string path;
+  void'($system({"mkdir -p ", out_dir}));
+  path = {out_dir, "/scenario.csv"};
+  scenario_fd = $fopen(path, "w");
+  chk.check(scenario_fd != 0, $sformatf("record file %s opened", path));
+  $fdisplay(scenario_fd, "# test=%s", chk.test_name);
+  $fdisplay(scenario_fd, "# nodes=%0d", NODES);
+  $fdisplay(scenario_fd, "# cycle_ns=%0d", cycle_ns);
+  $fdisplay(scenario_fd, "# sync_cycle_ns=%0d", sync_period_ns);
+  $fdisplay(scenario_fd, "# acq_p=%0d", gain_acq_p);
+  $fdisplay(scenario_fd, "# acq_i=%0d", gain_acq_i);
+  $fdisplay(scenario_fd, "# trk_p=%0d", gain_track_p);
+  $fdisplay(scenario_fd, "# trk_i=%0d", gain_track_i);
+  $fdisplay(scenario_fd, "# slew_acq=%0d", slew_acq);
+  $fdisplay(scenario_fd, "# slew_track=%0d", slew_track);
+  $fdisplay(scenario_fd, "# clamp=%0d", trim_clamp);
+  $fdisplay(scenario_fd, "# lock_thresh=%0d", lock_thresh);
+  $fdisplay(scenario_fd, "# unlock_thresh=%0d", unlock_thresh);
+  $fdisplay(scenario_fd, "# lock_count=%0d", lock_count);
+  $fdisplay(scenario_fd, "# ref_timeout=%0d", ref_timeout);
+  for (int n = 0; n < NODES; n++) $fdisplay(scenario_fd, "# ppm%0d=%.6f", n, osc_nominal[n]);
+  $fdisplay(scenario_fd, "# wander_step_ppm=%.6f", wander_step_ppm);
+  for (int n = 0; n < NODES; n++) $fdisplay(scenario_fd, "# delay%0d=%0d", n, delay_reg[n]);
+  $fdisplay(scenario_fd, "# trim0=%0d", int'(signed'(node_trim[0])));
+  for (int n = 1; n < NODES; n++) $fdisplay(scenario_fd, "# state_init%0d=%0d", n, servo_state[n]);
+  $fdisplay(scenario_fd, "# ppmN is in force from the first clock edge after this row's t_true_ns until the next row's");
+  $fdisplay(scenario_fd, "cycle,t_true_ns,ppm0,ppm1,ppm2");
+  for (int n = 1; n < NODES; n++) begin
+    path = $sformatf("%s/node%0d.csv", out_dir, n);
+    node_fd[n] = $fopen(path, "w");
+    chk.check(node_fd[n] != 0, $sformatf("record file %s opened", path));
+    $fdisplay(node_fd[n], "update,cycle,t_sof_ref_ns,t_sof_ns,t_apply_ns,e,trim_before,trim,state,x_ps,err_ps");
+  end
+  records_on = 1'b1;
+endtask
+
+// Bring the line up: reset, settings, reference time, delays, offsets, servo
+// and SYNC0 on every node
+task automatic line_setup(int cycle, longint extra_offset_ns);
+  line_defaults(cycle);
+  line_power_up();
+  line_configure();
+  line_write64(0, REG_LOAD_LO, 64'h0000_1234_5678_9ABC);
+  clk_rst[0].clocks(20);
+  t_first_cycle = $realtime + 1000.0;
+  line_measure_delays(extra_offset_ns);
+  line_write_offsets();
+  for (int n = 1; n < NODES; n++) line_write(n, REG_CTRL, 32'h1);
+  line_start_sync(125000, 1000);
+  for (int n = 1; n < NODES; n++) begin
+    line_read(n, REG_SERVO_STATUS, servo_status[n]);
+    servo_state[n] = int'(servo_status[n][1:0]);
+  end
+  line_open_records();
+  master_estimate = node_time[0].ns;
+  foreach (last_tdiff[n]) begin
+    last_tdiff[n] = '0;
+    updates[n].delete();
+    sync_pins[n].delete();
+    peak_history[n].delete();
+  end
+endtask
+
+// Sample the followers' errors at four even instants of the cycle
+task automatic line_sample_cycle(real t_start);
+  foreach (cycle_peak[n]) cycle_peak[n] = 0.0;
+  for (int j = 0; j < 4; j++) begin
+    line_wait_until(t_start + (real'(j) + 0.5) * real'(cycle_ns) / 4.0);
+    for (int n = 1; n < NODES; n++) begin
+      real error_ns;
+      real magnitude;
+      if (!line_error(n, error_ns)) continue;
+      magnitude = (error_ns < 0.0) ? -error_ns : error_ns;
+      last_error[n] = error_ns;
+      if (magnitude > cycle_peak[n]) cycle_peak[n] = magnitude;
+      if (stats_on) begin
+        stats_sum_sq[n] += error_ns * error_ns;
+        stats_count[n]++;
+        if (magnitude > stats_peak[n]) stats_peak[n] = magnitude;
+      end
+    end
+  end
+  for (int n = 1; n < NODES; n++) peak_history[n].push_back(cycle_peak[n]);
+endtask
+
+// One cycle of the master: the reference write (optional), reads of each
+// follower's time and difference, error samples, then a poll of each follower
+task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
+  line_frame    frame;
+  line_datagram dg_ref;
+  real          t_start;
+  real          x_ns   [NODES];
+  int           cycle;
+  cycle = next_cycle;
+  line_begin_cycle(cycle);
+  t_start = $realtime;
+  frame = new(cycle);
+
+  // Reference read and the followers' writes in one datagram
+  if (with_ref) begin
+    dg_ref = frame.add(REG_SYSTIME_LO, 8, master_estimate);
+    dg_ref.rd[0] = 1'b1;
+    dg_ref.wr[0] = ref_rw;
+    for (int n = 1; n < NODES; n++) dg_ref.wr[n] = 1'b1;
+  end
+  for (int n = 1; n < NODES; n++) begin
+    line_datagram dg;
+    dg = frame.add(REG_SYSTIME_LO, 8);
+    dg.rd[n] = 1'b1;
+    dg = frame.add(REG_TIME_DIFF, 4);
+    dg.rd[n] = 1'b1;
+  end
+  line_send(frame);
+
+  fork
+    line_sample_cycle(t_start);
+    begin
+      line_wait_until(frame.sof_true[0]);
+      for (int n = 1; n < NODES; n++) if (!line_error(n, x_ns[n])) x_ns[n] = 0.0;
+      line_wait_frame(frame);
+      clk_rst[NODES-1].clocks(SERVO_LATENCY + 40);
+      line_poll(frame, with_ref, ref_rw, x_ns);
+    end
+  join
+  if (with_ref) master_estimate = frame.value_of(dg_ref) + 64'(cycle_ns);
+  next_cycle++;
+endtask
+
+// Read each follower after the frame and record its update
+task automatic line_poll(line_frame frame, bit with_ref, bit ref_rw, real x_ns[NODES]);
+  logic [31:0] ref_tdiff;
+  for (int n = 0; n < NODES; n++) begin
+    automatic int node = n;
+    fork
+      begin
+        line_read(node, REG_SERVO_STATUS, servo_status[node]);
+        line_read(node, REG_TRIM, trim_seen[node]);
+        if (node == 0) line_read(node, REG_TIME_DIFF, ref_tdiff);
+      end
+    join_none
+  end
+  wait fork;
+  foreach (servo_state[n]) servo_state[n] = int'(servo_status[n][1:0]);
+
+  // Reads of each follower's time difference return the previous one
+  for (int n = 1; n < NODES; n++) begin
+    logic [31:0] read_back;
+    read_back = frame.value_of(frame.dgs[with_ref ? 2 * n : 2 * n - 1])[31:0];
+    chk.check(read_back === last_tdiff[n],
+              $sformatf("node %0d frame %0d: TIME_DIFF read by datagram 0x%08h, expected 0x%08h", n,
+                        frame.cycle, read_back, last_tdiff[n]));
+  end
+
+  // The reference steers nothing
+  chk.check(updates[0].size() == 0, $sformatf("frame %0d: the reference applied no difference", frame.cycle));
+  updates[0].delete();
+  if (with_ref && ref_rw) begin
+    chk.check_eq($sformatf("frame %0d: reference TIME_DIFF from its own read and write", frame.cycle),
+                 ref_tdiff, line_expected_tdiff(0, frame));
+  end
+
+  for (int n = 1; n < NODES; n++) begin
+    int expected_count = with_ref ? 1 : 0;
+    chk.check(updates[n].size() == expected_count,
+              $sformatf("node %0d frame %0d: %0d applied differences, expected %0d", n, frame.cycle,
+                        updates[n].size(), expected_count));
+    while (updates[n].size() != 0) begin
+      line_update_t update;
+      real          err_ns;
+      update = updates[n].pop_front();
+      last_tdiff[n] = update.e;
+      chk.check_eq($sformatf("node %0d frame %0d: time difference", n, frame.cycle), update.e,
+                   line_expected_tdiff(n, frame));
+      chk.check_eq($sformatf("node %0d frame %0d: TRIM after the update", n, frame.cycle),
+                   trim_seen[n], update.trim);
+      if (!line_error(n, err_ns)) err_ns = 0.0;
+      if (records_on)
+        $fdisplay(node_fd[n], "%0d,%0d,%.6f,%.6f,%.6f,%0d,%0d,%0d,%0d,%.6f,%.6f", update_index[n],
+                  frame.cycle, frame.sof_true[0], frame.sof_true[n], update.t_apply,
+                  int'(signed'(update.e)), int'(signed'(update.trim_before)), int'(signed'(update.trim)),
+                  servo_state[n], x_ns[n] * 1000.0, err_ns * 1000.0);
+      update_index[n]++;
+    end
+  end
+endtask
+
+// Report progress every hundred cycles
+function automatic void line_progress(int count, int total);
+  if (count % 100 != 0) return;
+  chk.note($sformatf("cycle %0d of %0d: error %.3f / %.3f ns, state %0d / %0d, trim %0d / %0d", count,
+                     total, last_error[1], last_error[2], servo_state[1], servo_state[2],
+                     int'(signed'(trim_seen[1])), int'(signed'(trim_seen[2]))));
+endfunction
+
+// Run cycles until both followers track with every error under the bound
+// for a number of cycles, and return the cycles taken
+task automatic line_settle(int max_cycles, real bound_ns, int hold, output int taken);
+  int quiet;
+  quiet = 0;
+  taken = -1;
+  for (int c = 0; c < max_cycles; c++) begin
+    line_cycle(1'b1);
+    line_progress(c, max_cycles);
+    if (servo_state[1] == 2 && servo_state[2] == 2 && cycle_peak[1] < bound_ns && cycle_peak[2] < bound_ns)
+      quiet++;
+    else quiet = 0;
+    if (quiet >= hold) begin
+      taken = c + 1;
+      return;
+    end
+  end
+endtask
+
+// First cycle index from which every later cycle stays under the bound
+function automatic int line_lock_cycle(int n, int from, real bound_ns);
+  int lock_at;
+  lock_at = -1;
+  for (int c = peak_history[n].size() - 1; c >= from; c--) begin
+    if (peak_history[n][c] >= bound_ns) break;
+    lock_at = c - from;
+  end
+  return lock_at;
+endfunction
+
+// Pin time of a SYNC0 edge: the delay cell adds the code in sixteenths of the tick
+function automatic real line_pin_time(line_pin_t pin);
+  return pin.edge_time + real'(pin.code) * pin.tick / 16.0;
+endfunction
+
+// Largest change between consecutive SYNC0 periods at the pin within a window
+function automatic void line_jitter_of(int n, real t_from, real t_to, output int periods,
+                                       output real max_change_ps);
+  line_pin_t pins[$];
+  int        worst;
+  for (int i = 0; i < sync_pins[n].size(); i++)
+    if (sync_pins[n][i].edge_time >= t_from && sync_pins[n][i].edge_time <= t_to)
+      pins.push_back(sync_pins[n][i]);
+  periods = 0;
+  max_change_ps = 0.0;
+  worst = 0;
+  for (int i = 2; i < pins.size(); i++) begin
+    real change;
+    change = ((line_pin_time(pins[i]) - line_pin_time(pins[i-1])) -
+              (line_pin_time(pins[i-1]) - line_pin_time(pins[i-2]))) * 1000.0;
+    if (change < 0.0) change = -change;
+    if (change > max_change_ps) begin
+      max_change_ps = change;
+      worst = i;
+    end
+  end
+  if (pins.size() > 1) periods = pins.size() - 1;
+
+  // Show the three edges of the largest change
+  if (worst >= 2)
+    for (int i = worst - 2; i <= worst; i++)
+      chk.note($sformatf("node %0d: SYNC0 edge at %.6f ns, tick %.6f ns, code %0d, %.6f ppm", n,
+                         pins[i].edge_time, pins[i].tick, pins[i].code, pins[i].ppm));
+endfunction
+
+// Slew term of the specification in ps for k updates a period
+function automatic real line_slew_term_ps(int slew, int updates_per_period);
+  return real'(updates_per_period) * real'(slew) / 4294967296.0 * (real'(sync_period_ns) / TICK_NS) *
+      1000.0;
+endfunction
+
+// Period bound of the specification in fine steps for a slew term
+function automatic int line_spec_steps(real term_ps);
+  real units;
+  units = term_ps / 1000.0 * 256.0;
+  if (units <= 14.0) return 1;
+  return 1 + int'($ceil((units - 14.0) / 30.0));
+endfunction
+
+// Check the SYNC0 jitter of both followers against the specification's bound
+// and against the requirement (slew term plus one fine step)
+function automatic void line_check_jitter(real t_from, real t_to, int updates_per_period, int min_periods);
+  real term_ps;
+  real spec_ps;
+  real target_ps;
+  term_ps = line_slew_term_ps(slew_track, updates_per_period);
+  spec_ps = real'(line_spec_steps(term_ps)) * 117.1875;
+  target_ps = term_ps + 117.1875;
+  for (int n = 1; n < NODES; n++) begin
+    int  periods;
+    real change_ps;
+    line_jitter_of(n, t_from, t_to, periods, change_ps);
+    chk.note($sformatf("node %0d: %0d SYNC0 periods of %0d ns, largest change %.3f ps (slew term %.3f ps, specification bound %.3f ps, target %.3f ps)",
+                       n, periods, sync_period_ns, change_ps, term_ps, spec_ps, target_ps));
+    chk.check(periods >= min_periods, $sformatf("node %0d: %0d SYNC0 periods measured, at least %0d", n,
+                                                periods, min_periods));
+    // Allow 1 ps for the node's own oscillator, whose wander moves the fine
+    // grid in true time by up to 0.5 ps between two periods
+    chk.check(change_ps <= spec_ps + 1.0,
+              $sformatf("node %0d: SYNC0 period change %.3f ps within the specification's %.3f ps", n,
+                        change_ps, spec_ps));
+    if (updates_per_period == 1)
+      chk.check(change_ps <= target_ps, $sformatf("node %0d: SYNC0 period change %.3f ps within the target %.3f ps",
+                                                  n, change_ps, target_ps));
+  end
+endfunction
+
+// Close the records and run the loop model on them
+task automatic line_run_model();
+  int status;
+  if (scenario_fd != 0) $fclose(scenario_fd);
+  for (int n = 1; n < NODES; n++) if (node_fd[n] != 0) $fclose(node_fd[n]);
+  scenario_fd = 0;
+  records_on = 1'b0;
+  chk.note($sformatf("loop model on %s", out_dir));
+  status = $system({"python3 dv/line/loop_model.py ", out_dir});
+  chk.check(status == 0, $sformatf("loop model exit status %0d", status));
+endtask
+
+// Close the invariant checks and print the closing line
+task automatic line_close();
+  int unsigned passed;
+  int unsigned failed;
+  passed = 0;
+  failed = 0;
+  g_node[0].u_checks.close(passed, failed);
+  g_node[1].u_checks.close(passed, failed);
+  g_node[2].u_checks.close(passed, failed);
+  chk.passed += passed;
+  chk.failed += failed;
+  for (int n = 0; n < NODES; n++)
+    if (apb[n].timeouts != 0) chk.check(1'b0, $sformatf("node %0d: %0d APB accesses timed out", n, apb[n].timeouts));
+  chk.close();
+endtask
+
+// Speed check: bring the line up and run a few cycles
+task automatic line_smoke();
+  int cycles;
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20;
+  line_setup(31250, 0);
+  for (int c = 0; c < cycles; c++) begin
+    line_cycle(1'b1);
+    chk.note($sformatf("cycle %0d: error %.3f / %.3f ns, state %0d / %0d, trim %0d / %0d", c, last_error[1],
+                       last_error[2], servo_state[1], servo_state[2], int'(signed'(trim_seen[1])),
+                       int'(signed'(trim_seen[2]))));
+  end
+  line_run_model();
+endtask
+
+// Accuracy: after lock, 2,000 cycles of 31.25 us under 0.5 ns RMS and 1.5 ns
+// peak; SYNC0 at 125 us meets the bound for four updates a period
+task automatic line_accuracy();
+  int  taken;
+  real t_from;
+  line_setup(31250, 0);
+  line_settle(1000, 2.0, 50, taken);
+  chk.check(taken > 0, $sformatf("both followers tracking under 2 ns after %0d cycles", taken));
+  chk.note($sformatf("settled after %0d cycles; measuring 2000 cycles", taken));
+  foreach (stats_sum_sq[n]) begin
+    stats_sum_sq[n] = 0.0;
+    stats_peak[n] = 0.0;
+    stats_count[n] = 0;
+  end
+  stats_on = 1'b1;
+  t_from = $realtime;
+  for (int c = 0; c < 2000; c++) begin
+    line_cycle(1'b1);
+    line_progress(c, 2000);
+  end
+  stats_on = 1'b0;
+  for (int n = 1; n < NODES; n++) begin
+    real rms;
+    rms = (stats_count[n] > 0) ? $sqrt(stats_sum_sq[n] / real'(stats_count[n])) : 1.0e9;
+    chk.note($sformatf("node %0d: error %.4f ns RMS, %.4f ns peak over %0d samples", n, rms, stats_peak[n],
+                       stats_count[n]));
+    chk.check(stats_count[n] >= 8000, $sformatf("node %0d: %0d error samples", n, stats_count[n]));
+    chk.check(rms < 0.5, $sformatf("node %0d: error %.4f ns RMS under 0.5 ns", n, rms));
+    chk.check(stats_peak[n] < 1.5, $sformatf("node %0d: error peak %.4f ns under 1.5 ns", n, stats_peak[n]));
+  end
+  if (FINE_EN) line_check_jitter(t_from, $realtime, 4, 490);
+  else chk.note("fine codes not built: the specification states no SYNC0 period bound");
+  line_run_model();
+endtask
+
+// Lock time: from 1 us of error after the offset write, under 2 ns within 400 cycles
+task automatic line_lock();
+  int from;
+  line_setup(31250, 1000);
+  from = peak_history[1].size();
+  for (int c = 0; c < 600; c++) begin
+    line_cycle(1'b1);
+    if (c == 0)
+      for (int n = 1; n < NODES; n++) begin
+        chk.note($sformatf("node %0d: initial error %.3f ns", n, last_error[n]));
+        chk.check(last_error[n] > 900.0 && last_error[n] < 1100.0,
+                  $sformatf("node %0d: initial error %.3f ns near 1 us", n, last_error[n]));
+      end
+    line_progress(c, 600);
+  end
+  for (int n = 1; n < NODES; n++) begin
+    int lock_at;
+    lock_at = line_lock_cycle(n, from, 2.0);
+    chk.note($sformatf("node %0d: error under 2 ns from cycle %0d on", n, lock_at));
+    chk.check(lock_at >= 0 && lock_at <= 400, $sformatf("node %0d: locked in %0d cycles, at most 400", n, lock_at));
+  end
+  line_run_model();
+endtask
+
+// SYNC0 jitter at 125 us with one servo update a period, 2,000 periods after lock
+task automatic line_jitter();
+  int  taken;
+  real t_from;
+  line_setup(125000, 0);
+  line_settle(1000, 2.0, 20, taken);
+  chk.check(taken > 0, $sformatf("both followers tracking under 2 ns after %0d cycles", taken));
+  t_from = $realtime;
+  for (int c = 0; c < 2002; c++) begin
+    line_cycle(1'b1);
+    line_progress(c, 2002);
+  end
+  line_check_jitter(t_from, $realtime, 1, 2000);
+  line_run_model();
+endtask
+
+// Reference lost for 1,000 cycles, returning with a step of 1 us
+task automatic line_holdover();
+  int          taken;
+  logic [31:0] frozen [NODES];
+  int          entered[NODES];
+  int          from;
+  int          relock [NODES];
+  logic [31:0] irq_status;
+  line_setup(31250, 0);
+  line_settle(1000, 2.0, 50, taken);
+  chk.check(taken > 0, $sformatf("both followers tracking under 2 ns after %0d cycles", taken));
+  for (int n = 1; n < NODES; n++) begin
+    line_write(n, REG_SERVO_STATUS, 32'h70);
+    entered[n] = -1;
+  end
+
+  chk.note("reference lost for 1000 cycles");
+  for (int c = 0; c < 1000; c++) begin
+    line_cycle(1'b0);
+    for (int n = 1; n < NODES; n++) begin
+      if (entered[n] < 0 && servo_state[n] == 3) begin
+        entered[n] = c;
+        frozen[n] = trim_seen[n];
+        chk.note($sformatf("node %0d: holdover from cycle %0d, trim %0d, status 0x%02h", n, c,
+                           int'(signed'(frozen[n])), servo_status[n]));
+        chk.check(servo_status[n][6] === 1'b1, $sformatf("node %0d: REF_LOST set in holdover", n));
+        line_read(n, REG_IRQ_STATUS, irq_status);
+        chk.check(irq_status[IRQ_REF_LOST] === 1'b1, $sformatf("node %0d: IRQ_REF_LOST raised", n));
+      end else if (entered[n] >= 0) begin
+        chk.check(servo_state[n] == 3, $sformatf("node %0d cycle %0d: still in holdover", n, c));
+        chk.check_eq($sformatf("node %0d cycle %0d: trim frozen in holdover", n, c), trim_seen[n], frozen[n]);
+      end
+    end
+    if (c == 500) begin
+      chk.note("reference steps by 1 us");
+      line_write64(0, REG_STEP_LO, 64'd1000);
+    end
+    line_progress(c, 1000);
+  end
+  for (int n = 1; n < NODES; n++) begin
+    real timeout_cycles = real'(ref_timeout) * TICK_NS / real'(cycle_ns);
+    chk.check(entered[n] >= 0 && real'(entered[n]) <= timeout_cycles + 2.0,
+              $sformatf("node %0d: holdover entered at cycle %0d, timeout %.1f cycles", n, entered[n],
+                        timeout_cycles));
+    chk.note($sformatf("node %0d: error %.3f ns at the end of holdover", n, last_error[n]));
+  end
+
+  chk.note("reference returns");
+  from = peak_history[1].size();
+  for (int c = 0; c < 600; c++) begin
+    line_cycle(1'b1);
+    if (c == 0)
+      for (int n = 1; n < NODES; n++)
+        chk.check(servo_state[n] == 1, $sformatf("node %0d: acquiring after the reference returns (state %0d)",
+                                                 n, servo_state[n]));
+    line_progress(c, 600);
+  end
+  for (int n = 1; n < NODES; n++) begin
+    relock[n] = line_lock_cycle(n, from, 2.0);
+    chk.note($sformatf("node %0d: relocked under 2 ns after %0d cycles, state %0d", n, relock[n], servo_state[n]));
+    chk.check(relock[n] >= 0 && relock[n] <= 400, $sformatf("node %0d: relocked in %0d cycles, at most 400", n,
+                                                            relock[n]));
+    chk.check(servo_state[n] == 2, $sformatf("node %0d: tracking again (state %0d)", n, servo_state[n]));
+  end
+  line_run_model();
+endtask
+
+// The reference reads and writes system time in one datagram
+task automatic line_ref_rw();
+  int taken;
+  line_setup(31250, 0);
+  chk.note("reference reads and writes system time in one datagram");
+  for (int c = 0; c < 400; c++) begin
+    line_cycle(1'b1, 1'b1);
+    chk.check(servo_state[0] == 0, $sformatf("cycle %0d: reference stays in free-run", c));
+    chk.check_eq($sformatf("cycle %0d: reference trim", c), trim_seen[0], 32'h0);
+    line_progress(c, 400);
+  end
+  for (int n = 1; n < NODES; n++)
+    chk.check(servo_state[n] == 2 && cycle_peak[n] < 2.0,
+              $sformatf("node %0d: tracking under 2 ns (state %0d, %.3f ns)", n, servo_state[n], cycle_peak[n]));
+  line_run_model();
+endtask
