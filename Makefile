@@ -21,7 +21,7 @@ lint-%:
 	slang --quiet --top odc_top -f rtl/odc_$*.f
 
 test:
-	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh dv/tests.list
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test TEST_TIMEOUT=1800 dv/run_tests.sh dv/tests.list
 
 elab: $(addprefix elab-,$(BUILDS))
 
