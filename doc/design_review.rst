@@ -50,7 +50,7 @@ says so.
        chosen from the previous edges, so consecutive periods differ by at
        most the slew term plus one step. The jitter bound assumes one servo
        update per period and grows with k updates.
-     - ``dv/sync_place_check.py`` (exhaustive over the fraction space, in ``make formal``), the SYNC ``place`` proof, ``sync_jitter_def`` with the trim at zero. The run with the servo active is not possible until the servo is built, and the rule meets the bound only when the slew term modulo one fine step is at most 14 units (a listed known issue)
+     - ``dv/sync_place_check.py`` (exhaustive over the fraction space, in ``make formal``), the SYNC ``place`` proof, ``sync_jitter_def`` with the trim at zero, ``line_jitter_def`` (2,001 periods at 125 µs with the servo in the loop, one update per period) and ``line_accuracy_def`` (four updates per period against the k-update bound). The rule meets the bound only when the slew term modulo one fine step is at most 14 units (a listed known issue)
    * - DR-4
      - A +20 µs step with the target 10 µs ahead fires the armed compare at
        once, and a -600 µs step wraps the ±524 µs window and fires too.
@@ -91,8 +91,9 @@ says so.
        and ``_min`` (both ends of the gain range in acquire and track,
        ``TIME_DIFF`` saturated both ways), the servo proof (trim within
        ±4,026,531 and within a clamp it was inside, integrator bound,
-       anti-windup). The NumPy loop comparison and the lock from 1 µs are not
-       part of these tests
+       anti-windup), ``line_lock_def`` and ``_s2`` (lock from 1 µs with the
+       starting gains) and the NumPy loop model run on every line test's
+       records
    * - DR-8
      - Comparing the sum in the clock it is formed puts two carry chains in
        one stage (about 2.5 ns), and the recount reaches 42 of 42 clocks.
