@@ -30,11 +30,13 @@ module odc_timebase
   logic        [  NS_W-1:0] offset_value;
 
   // Staged addend
-  logic        [  NS_W-1:0] host_addend;
+  logic                     host_request;
   logic        [WORD_W-1:0] lo_with_offset;
   logic                     lo_with_offset_carry;
   logic        [WORD_W-1:0] lo_without_offset;
   logic                     lo_without_offset_carry;
+  logic        [WORD_W-1:0] lo_offset_only;
+  logic                     lo_offset_only_carry;
   logic        [WORD_W-1:0] hi_with_offset;
   logic                     addend_carry_in;
   logic        [WORD_W-1:0] addend_lo;
@@ -111,18 +113,27 @@ module odc_timebase
   assign request_valid = host_load | (host_step & (|host_value)) | (offset_step & (|offset_value));
 
   // Form addend S = host value + offset step (+ 1 ns unless a load)
-  // The offset result is added unmasked and picked after the sums, because the
-  // strobe that qualifies it arrives late from the sequencer.
-  assign host_addend = (host_load | host_step) ? host_value : '0;
-  assign addend_carry_in = ~host_load;
-  assign {lo_with_offset_carry, lo_with_offset} = {1'b0, host_addend[WORD_W-1:0]}
+  // The host value and the offset result are added unqualified, and the
+  // decoded requests pick a sum afterwards, so that neither the address decode
+  // nor the late sequencer strobe sits in front of a carry chain. LOAD and STEP
+  // differ only in address bit 3, which is therefore the carry into a host sum.
+  assign host_request = host_load | host_step;
+  assign addend_carry_in = i_reg_req.addr[3] ~^ REG_STEP_LO[3];
+  assign {lo_with_offset_carry, lo_with_offset} = {1'b0, host_value[WORD_W-1:0]}
       + {1'b0, offset_value[WORD_W-1:0]} + {{WORD_W{1'b0}}, addend_carry_in};
-  assign {lo_without_offset_carry, lo_without_offset} = {1'b0, host_addend[WORD_W-1:0]}
+  assign {lo_without_offset_carry, lo_without_offset} = {1'b0, host_value[WORD_W-1:0]}
       + {{WORD_W{1'b0}}, addend_carry_in};
-  assign hi_with_offset = host_addend[NS_W-1:WORD_W] + offset_value[NS_W-1:WORD_W];
-  assign {addend_lo_carry, addend_lo} = offset_step ? {lo_with_offset_carry, lo_with_offset}
-      : {lo_without_offset_carry, lo_without_offset};
-  assign addend_hi = offset_step ? hi_with_offset : host_addend[NS_W-1:WORD_W];
+  assign {lo_offset_only_carry, lo_offset_only} = {1'b0, offset_value[WORD_W-1:0]}
+      + {{WORD_W{1'b0}}, 1'b1};
+  assign hi_with_offset = host_value[NS_W-1:WORD_W] + offset_value[NS_W-1:WORD_W];
+
+  // Pick the sum of the requests
+  assign {addend_lo_carry, addend_lo} = host_request
+      ? (offset_step ? {lo_with_offset_carry, lo_with_offset}
+                     : {lo_without_offset_carry, lo_without_offset})
+      : {lo_offset_only_carry, lo_offset_only};
+  assign addend_hi = host_request ? (offset_step ? hi_with_offset : host_value[NS_W-1:WORD_W])
+      : offset_value[NS_W-1:WORD_W];
 
   // Stage the addend
   always_ff @(posedge i_clk) begin
