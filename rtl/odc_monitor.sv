@@ -98,12 +98,13 @@ module odc_monitor
   logic                       reg_hit;
   logic        [  WORD_W-1:0] status_clear;
 
-  // Difference, registered with its magnitude
+  // Difference and its one's-complement magnitude
   logic                       diff_valid_r;
   logic        [  DIFF_W-1:0] diff_r;
   logic                       diff_keep;
-  logic        [  DIFF_W-1:0] diff_abs_r;
-  logic        [  DIFF_W-1:0] diff_abs;
+  logic                       diff_neg;
+  logic        [  DIFF_W-1:0] diff_ones;
+  logic        [    LOCK_W:0] diff_low_abs;
 
   // Monitor state
   state_e                     state_r;
@@ -139,6 +140,7 @@ module odc_monitor
   logic                       flush;
   logic                       dropped;
   logic                       enter_free;
+  logic                       in_holdover;
   logic        [ SERVO_W-1:0] clamp_in_force;
   logic        [ TIMER_W-1:0] ref_reload;
   logic        [ TIMER_W-1:0] interval_reload;
@@ -163,6 +165,14 @@ module odc_monitor
   function automatic logic [WORD_W-1:0] merge(
       input logic [WORD_W-1:0] old, input logic [WORD_W-1:0] data, input logic [WORD_W-1:0] mask);
     merge = (old & ~mask) | (data & mask);
+  endfunction
+
+  // Test ones + carry > limit, from the carry out of ones + ~limit + carry
+  function automatic logic exceeds(input logic [DIFF_W-1:0] ones, input logic [DIFF_W-1:0] limit,
+                                   input logic carry);
+    logic [DIFF_W:0] sum;
+    sum = {1'b0, ones} + {1'b0, ~limit} + (DIFF_W + 1)'(carry);
+    exceeds = sum[DIFF_W];
   endfunction
 
   // Write the configuration registers
@@ -258,10 +268,10 @@ module odc_monitor
   assign o_reg_rsp.hit = reg_hit;
   assign o_reg_rsp.rdata = reg_rdata;
 
-  // Register the difference with its magnitude
+  // Register the difference
   // The servo reads the difference from here in the two clocks after its
-  // decision, so a later difference is not stored then. It is dropped anyway.
-  assign diff_abs = i_tdiff[DIFF_W-1] ? -i_tdiff : i_tdiff;
+  // decision, so a later difference is not stored then. It is dropped anyway,
+  // and only an applied difference is compared with the limits.
   assign diff_keep = rule_diff | (cmd_r.valid & ~cmd_r.move & ~flush);
 
   always_ff @(posedge i_clk) begin
@@ -272,19 +282,23 @@ module odc_monitor
       diff_valid_r <= i_tdiff_valid;
       step_q_r     <= i_step;
     end
-    if (i_tdiff_valid) begin
-      diff_abs_r <= diff_abs;
-    end
     if (i_tdiff_valid && !diff_keep) begin
       diff_r <= i_tdiff;
     end
   end
 
-  // Compare the magnitudes with their limits
-  assign within_lock = (diff_abs_r[DIFF_W-1:LOCK_W] == '0) && (diff_abs_r[LOCK_W-1:0] < lock_thresh_r);
-  assign beyond_unlock = (diff_abs_r[DIFF_W-1:TIMER_W] != '0)
-      || (diff_abs_r[TIMER_W-1:0] > unlock_thresh_r);
-  assign phase_over = diff_abs_r > phase_alarm_r;
+  // Compare the magnitude |e| = diff_ones + diff_neg with the limits
+  // The sign enters as the carry of each compare, so no negation is needed.
+  assign diff_neg = diff_r[DIFF_W-1];
+  assign diff_ones = diff_r ^ {DIFF_W{diff_neg}};
+  assign diff_low_abs = {1'b0, diff_ones[LOCK_W-1:0]} + (LOCK_W + 1)'(diff_neg);
+  assign within_lock = (diff_ones[DIFF_W-1:LOCK_W] == '0) && (diff_low_abs < {1'b0, lock_thresh_r});
+  assign beyond_unlock = (diff_ones[DIFF_W-1:TIMER_W] != '0) || exceeds(
+      {{(DIFF_W - TIMER_W) {1'b0}}, diff_ones[TIMER_W-1:0]},
+      {{(DIFF_W - TIMER_W) {1'b0}}, unlock_thresh_r},
+      diff_neg
+  );
+  assign phase_over = exceeds(diff_ones, phase_alarm_r, diff_neg);
   assign freq_over = i_servo_stat.trim_abs > freq_alarm_r;
   assign lock_reached = next_count_r >= lock_count_r;
 
@@ -294,6 +308,7 @@ module odc_monitor
   assign interval_reload = (interval_r[TIMER_W-1:3] == '0) ? INTERVAL_MIN : interval_r;
 
   // Pick the rule of this decision clock
+  assign in_holdover = HOLDOVER_EN && (state_r == HOLDOVER);
   assign ctrl_off = ~i_ctrl.servo_en | i_ctrl.reference;
   assign busy = i_servo_stat.busy;
   assign timer_expired = (clocks_r[TIMER_W-1:1] == '0);
@@ -316,7 +331,7 @@ module odc_monitor
     end else if (rule_step) begin
       state_nxt      = ACQUIRE;
       next_count_nxt = LOCK_W'(1);
-      if ((state_r == FREE_RUN) || (state_r == HOLDOVER)) begin
+      if ((state_r == FREE_RUN) || in_holdover) begin
         preset_pending_nxt = 1'b1;
       end
     end else if (rule_diff) begin
@@ -360,22 +375,22 @@ module odc_monitor
   end
 
   // Build the servo command, fields held between commands
+  // An update carries its gains in the host-trim field, which only a move
+  // reads, so the command holds one of the two.
   always_comb begin
     cmd_nxt       = cmd_r;
     cmd_nxt.valid = do_update | do_move;
     cmd_nxt.flush = flush;
     if (do_update) begin
       cmd_nxt.move   = 1'b0;
-      cmd_nxt.preset = preset_pending_r | (state_r == FREE_RUN) | (state_r == HOLDOVER);
+      cmd_nxt.preset = preset_pending_r | (state_r == FREE_RUN) | in_holdover;
       cmd_nxt.clamp  = clamp_in_force;
       if (state_nxt == TRACK) begin
-        cmd_nxt.gain_p = gain_r[GAIN_TRACK_P];
-        cmd_nxt.gain_i = gain_r[GAIN_TRACK_I];
-        cmd_nxt.slew   = slew_track_r;
+        cmd_nxt.host_trim = SERVO_W'({gain_r[GAIN_TRACK_I], gain_r[GAIN_TRACK_P]});
+        cmd_nxt.slew      = slew_track_r;
       end else begin
-        cmd_nxt.gain_p = gain_r[GAIN_ACQ_P];
-        cmd_nxt.gain_i = gain_r[GAIN_ACQ_I];
-        cmd_nxt.slew   = slew_acq_r;
+        cmd_nxt.host_trim = SERVO_W'({gain_r[GAIN_ACQ_I], gain_r[GAIN_ACQ_P]});
+        cmd_nxt.slew      = slew_acq_r;
       end
     end else if (do_move) begin
       cmd_nxt.move      = 1'b1;
@@ -424,8 +439,10 @@ module odc_monitor
   end
 
   always_comb begin
-    o_servo_cmd       = cmd_r;
-    o_servo_cmd.tdiff = diff_r;
+    o_servo_cmd        = cmd_r;
+    o_servo_cmd.tdiff  = diff_r;
+    o_servo_cmd.gain_p = cmd_r.host_trim[GAIN_W-1:0];
+    o_servo_cmd.gain_i = cmd_r.host_trim[2*GAIN_W-1:GAIN_W];
   end
 
   assign o_irq_lock        = irq_lock_r;

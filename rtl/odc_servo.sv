@@ -13,7 +13,7 @@ module odc_servo
   localparam int WIDE_W = SERVO_W + 2;
   localparam int EXT_W = 48;
   localparam int EXT_FRAC_W = 16;
-  localparam int AMOUNT_W = 6;
+  localparam int DIFF_W = 32;
   localparam int STAGES = 6;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -64,15 +64,18 @@ module odc_servo
   wide_t                     trim_nxt;
 
   // Shift e by a signed count and saturate to the stored width
-  function automatic logic signed [SERVO_W-1:0] shift_sat(input logic signed [31:0] value,
+  // Inverting the sign bit of the count adds 16, so the value is shifted left
+  // by count + 16 and the 16 extra bits are dropped, with no subtract.
+  function automatic logic signed [SERVO_W-1:0] shift_sat(input logic signed [DIFF_W-1:0] value,
                                                           input logic signed [GAIN_W-1:0] count);
-    logic signed [      EXT_W-1:0] extended;
+    logic        [   2*DIFF_W-1:0] extended;
+    logic        [     GAIN_W-1:0] amount;
     logic signed [      EXT_W-1:0] moved;
-    logic        [   AMOUNT_W-1:0] amount;
     logic        [EXT_W-SERVO_W:0] top;
-    extended = {value, {EXT_FRAC_W{1'b0}}};
-    amount   = AMOUNT_W'(EXT_FRAC_W) - AMOUNT_W'(count);
-    moved    = extended >>> amount;
+    extended = {{DIFF_W{value[DIFF_W-1]}}, value};
+    amount   = {~count[GAIN_W-1], count[GAIN_W-2:0]};
+    extended = extended << amount;
+    moved    = extended[2*DIFF_W-1:EXT_FRAC_W];
     top      = moved[EXT_W-1:SERVO_W-1];
     if ((&top) || !(|top)) begin
       shift_sat = moved[SERVO_W-1:0];
@@ -100,7 +103,10 @@ module odc_servo
   assign trim_wide = wide_t'(trim_r);
 
   // Share one shifter, integral count first
-  assign shift_count = i_servo_cmd.valid ? i_servo_cmd.gain_i : i_servo_cmd.gain_p;
+  // The proportional count is picked by the stage flag rather than by the
+  // command valid, which fans out widely and starts the servo's latest path. A
+  // new command meets stage 2 only together with a flush.
+  assign shift_count = (stage_r[2] && !flush) ? i_servo_cmd.gain_p : i_servo_cmd.gain_i;
   assign shifted = shift_sat(i_servo_cmd.tdiff, shift_count);
 
   // Start from the trim in force after free-run or holdover
