@@ -67,7 +67,7 @@ link_design odc_top
 read_sdc $sdc_file
 
 # Build and report
-synthesize
+synthesize -effort high
 puts "synthesis of the $build build ($mode)"
 report_results
 report_results > $out_dir/results_$mode.txt
