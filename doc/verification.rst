@@ -5,14 +5,16 @@ The block is verified against one transaction-level reference model in
 SystemVerilog (``dv/model``), written from the interface specification alone,
 without reference to the RTL. Where the model and the RTL disagreed, the
 specification decided which one was fixed. The cases and their outcome are
-kept in ``dv/tb/failures_host.md``, ``failures_frame.md`` and
-``failures_sync.md``.
+kept in ``dv/tb/failures_host.md``, ``failures_frame.md``,
+``failures_sync.md``, ``failures_servo.md``, ``failures_latch.md`` and
+``failures_line.md``.
 
 Top-level testbench
 -------------------
 
 ``dv/tb/tb_top.sv`` instantiates ``odc_top`` with the build parameters as its
-own, so every test runs on the default and the minimal build. A test is picked
+own, so every test runs on the default and the minimal build and on the
+builds with one feature removed (``rtl/odc_no_*.f``). A test is picked
 with ``+TEST=name``. The testbench checks every read byte, register value and
 SYNC edge against the model, counts every check, and ends with a line of the
 form ``N passed, M failed``. A run that checked nothing fails. A cycle watchdog
@@ -45,16 +47,60 @@ edges:
        reads and writes system time in one datagram, 32-bit wrap between port
        latches, arming by datagram and by host with short and long loops
        (DR-1), steps in mid-frame, snapshots, a master on drifting
-       oscillators, random frames
+       oscillators, random frames, error paths that break the byte-interface
+       rules on purpose (NOT_READY, OVERRUN, ARM_LOST), a byte with the frame
+       end
    * - ``sync_*``
      - SYNC0 and SYNC1 edge times and fine codes in every mode, activation,
        refusals, a start rewritten during activation or already past, update
        at the cycle boundary, steps inside and beyond the window, a zero offset
        rewrite near an edge, reset in mid-pulse, a 2,000-period jitter run at
-       125 µs
+       125 µs, targets on the re-check boundary with a 1 ms cycle, steps at a
+       compare hit
+   * - ``servo_*``
+     - Trim, state, interrupts and time bit-exact and clock-exact against the
+       model: the sign of the correction, both ends of the gain range and
+       saturated differences, free-run moves toward the host trim, lock and
+       unlock, alarms and masking, holdover or free-run after a lost
+       reference, ``CTRL`` changes, steps and control changes around an
+       update, DR-11, random runs with reset in mid-run
+   * - ``latch_*``
+     - LATCH timestamps against the model and the pin times in both modes,
+       overrun, every meeting case of the LATCH section, reset, datagram
+       reads, random traffic, and four conversions within the 42-clock bound
+       beside frame, port, SYNC and offset jobs
+   * - ``irq_*``
+     - Every interrupt source raised, masked and cleared, and the timing of
+       the registered ``o_irq``
 
-The time base, the sequencer, the port latches, the datagram engine and the
-SYNC generator also have unit testbenches in ``dv/unit``, whose expected values
+Each build with one feature removed runs the tests of that feature and the ID,
+map, reset-value and interrupt tests (``dv/tests.list``, section Build
+variants).
+
+Three-node line
+---------------
+
+``dv/line/tb_line.sv`` connects three ``odc_top`` nodes in a line, each on its
+own oscillator with a ppm offset and a random-walk wander. Cable models, PHY
+converter models that sample each start of frame in the receiving node's clock,
+and frame-processing units that forward frames and drive the byte interface at
+42⅔ clocks per byte sit between them. A master measures the loop differences,
+writes ``DELAY`` and ``OFFSET`` by datagram and then sends one frame per cycle
+that reads the reference's time and writes it to the followers. The tests
+measure accuracy, lock time, SYNC0 jitter with the servo in the loop (one and
+four updates per period), holdover with a reference that returns with a step,
+and a reference that reads and writes system time in one datagram. Checker
+modules (``dv/line/odc_line_checks.sv``) check the four invariants of the
+requirements on every node in every clock, and each test runs the NumPy loop
+model (``dv/line/loop_model.py``) on its records. The model's bounds and their
+reasons are in the specification, section Drift servo and monitor, subsection
+Loop model.
+
+Unit testbenches
+----------------
+
+The time base, the sequencer, the port latches, the datagram engine, the servo
+and the SYNC generator also have unit testbenches in ``dv/unit``, whose expected values
 come from arithmetic written in the testbench from the specification. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
@@ -93,14 +139,36 @@ exhaustive check of the SYNC placement rule.
    * - SYNC ``place``
      - The bound on consecutive placed periods
      - Unbounded, on a reduced phase grid
+   * - SYNC ``recheck`` and ``recheck_fine``
+     - A target beyond the window stays at least 261,976 ns ahead until its
+       re-check, with any start time, steps, loads, stops and trims, and
+       sequencer answers within the budget, without and with fine codes
+     - Unbounded (k-induction at 4)
+   * - SYNC ``recheck_reach``
+     - A waiting target and its re-check are reachable
+     - Cover, 12
+   * - Servo ``prove``
+     - Every change of the trim within the slew limit of its command, the trim
+       within ±4,026,531 and within a clamp it was inside, the integrator
+       bound, anti-windup, and from rest a lone positive difference never
+       moves the trim up (DR-2)
+     - Unbounded (k-induction at 16)
+   * - Servo ``cover``
+     - A change by the full slew limit, an anti-windup hold, a clamped output,
+       a negative trim from a lone positive difference and a discarded update
+       are reachable
+     - Cover, 20
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds thirty one-line faults, drawn per unit by
+``dv/mutants/mutants.tsv`` holds one-line faults, drawn per unit by
 ``dv/mutants/draw.sh`` with the seed ``otley-dc`` (half in control logic) and
-committed before the first run. These are deliberate test faults. Each is
+committed before the first run: thirty for the first units and four each for
+the servo, the monitor and the LATCH unit when they were added. These are deliberate test faults. Each is
 applied to a copy of the RTL, never to the product, and run against its listed
 tests until one fails. A wall-clock time-out or a build error does not count
 as a kill. Two survivors are waived as equivalent, each with its reason in the
-table.
+table. Three rows of the later draw (M36, M37, M42) survived their tests, are
+believed equivalent and are not joined. They are listed in the README's known
+issues.
