@@ -141,6 +141,8 @@ package odc_pkg;
   endfunction
 
   // Register access on the shared path, one per clock
+  // On a write, every byte of wdata whose wstrb bit is clear is zero, so a unit
+  // may take wdata as written without masking it again.
   typedef struct packed {
     logic        rd;
     logic        wr;

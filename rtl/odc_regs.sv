@@ -86,6 +86,7 @@ module odc_regs
   logic                          dg_active;
   logic                          apb_start;
   logic                          apb_issue;
+  logic       [      WORD_W-1:0] pwdata_written;
 
   // APB address decode
   logic       [     GROUP_W-1:0] apb_group;
@@ -146,11 +147,20 @@ module odc_regs
 
   // Build the APB access, a high-word write carrying the staged low word
   always_comb begin
-    apb_req       = '0;
-    apb_req.rd    = ~i_pwrite;
-    apb_req.wr    = i_pwrite & ~apb_stage;
-    apb_req.addr  = i_paddr[11:2];
-    apb_req.wdata = {i_pwdata, apb_high ? stage_data_r : i_pwdata};
+    apb_req      = '0;
+    apb_req.rd   = ~i_pwrite;
+    apb_req.wr   = i_pwrite & ~apb_stage;
+    apb_req.addr = i_paddr[11:2];
+
+    // Zero the unwritten bytes
+    // Units take the write data of the path without their strobes, so that no
+    // mask sits in front of their carry chains. The staged low word is zeroed
+    // as it is staged.
+    for (int b = 0; b < STRB_W; b++) begin
+      pwdata_written[8*b+:8] = i_pstrb[b] ? i_pwdata[8*b+:8] : 8'h00;
+    end
+    apb_req.wdata = apb_high ? {pwdata_written, apb_commit ? stage_data_r : {WORD_W{1'b0}}}
+        : {{WORD_W{1'b0}}, pwdata_written};
     if (!apb_high) begin
       apb_req.wstrb = {4'b0, i_pstrb};
     end else if (apb_commit) begin
@@ -173,6 +183,11 @@ module odc_regs
     if (dg_active) begin
       req_nxt    = i_dg_req;
       req_nxt.dg = 1'b1;
+
+      // Zero the unwritten bytes
+      for (int b = 0; b < 2 * STRB_W; b++) begin
+        if (!i_dg_req.wstrb[b]) req_nxt.wdata[8*b+:8] = 8'h00;
+      end
     end
   end
 
@@ -338,8 +353,10 @@ module odc_regs
   always_ff @(posedge i_clk) begin
     if (apb_issue && apb_stage) begin
       stage_group_r <= apb_group;
-      stage_data_r  <= i_pwdata;
-      stage_strb_r  <= i_pstrb;
+      for (int b = 0; b < STRB_W; b++) begin
+        stage_data_r[8*b+:8] <= i_pstrb[b] ? i_pwdata[8*b+:8] : 8'h00;
+      end
+      stage_strb_r <= i_pstrb;
     end
 
     if (apb_read && !req_high && req_reg64) begin
@@ -382,14 +399,20 @@ module odc_regs
   assign unused_pprot = ^i_pprot;
 
 `ifndef SYNTHESIS
-  logic        apb_open;
-  logic        apb_write;
-  logic        path_busy;
-  logic [11:2] dg_addr_q;
+  logic                    apb_open;
+  logic                    apb_write;
+  logic                    path_busy;
+  logic [            11:2] dg_addr_q;
+  logic [GROUP_DATA_W-1:0] written_mask;
 
   assign apb_open  = i_psel && !(i_penable && o_pready);
   assign apb_write = apb_open && i_pwrite;
   assign path_busy = req_r.rd || req_r.wr;
+
+  // Spread the strobes over their bytes
+  for (genvar b = 0; b < GROUP_DATA_W / 8; b++) begin : g_written_mask
+    assign written_mask[8*b+:8] = {8{req_r.wstrb[b]}};
+  end
 
   // Keep the datagram address for the path check
   always_ff @(posedge i_clk) begin
@@ -444,6 +467,10 @@ module odc_regs
   a_path_host_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == APB_WAIT && dg_active |=> state_r == APB_WAIT);
+
+  a_path_unwritten_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_r.wr |-> (req_r.wdata & ~written_mask) == '0);
 `endif
 
 endmodule

@@ -14,14 +14,12 @@ module odc_timebase
 );
 
   localparam int WORD_W = 32;
-  localparam int BYTES = NS_W / 8;
   localparam logic [WORD_W-1:0] ONE_NS = 1;
 
   // Register decode
   logic                     load_group;
   logic                     step_group;
   logic                     trim_word;
-  logic        [  NS_W-1:0] write_mask;
   logic                     host_commit;
   logic                     host_load;
   logic                     host_step;
@@ -94,16 +92,13 @@ module odc_timebase
   assign o_reg_rsp.hit = load_group | step_group | trim_word;
   assign o_reg_rsp.rdata = trim_word ? {{WORD_W{1'b0}}, applied_trim} : '0;
 
-  // Take unwritten bytes as zero
-  for (genvar b = 0; b < BYTES; b++) begin : g_write_mask
-    assign write_mask[8*b+:8] = {8{i_reg_req.wstrb[b]}};
-  end
-
   // Commit on a write that carries the high word
+  // The register path delivers unwritten bytes as zero, so the write data is
+  // taken as it comes and no strobe sits in front of the addend adders.
   assign host_commit = i_reg_req.wr & (|i_reg_req.wstrb[7:4]);
   assign host_load = host_commit & load_group;
   assign host_step = host_commit & step_group;
-  assign host_value = i_reg_req.wdata & write_mask;
+  assign host_value = i_reg_req.wdata;
 
   // Offset step result
   assign offset_step = i_seq_res.valid & i_seq_res.last & (i_seq_res.job == JOB_OFS);
@@ -225,15 +220,17 @@ module odc_timebase
 
   assign applied_trim = $signed(inc_frac_r - NOMINAL_FRAC);
 
-  // Reads have no side effect and an offset result carries no flags, so these
-  // input bits are left unused on purpose
+  // Reads have no side effect, a write commits on its high strobes and an
+  // offset result carries no flags, so these input bits are left unused
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg, i_seq_res.sel, i_seq_res.flag};
+  assign unused_inputs = ^{
+    i_reg_req.rd, i_reg_req.dg, i_reg_req.wstrb[3:0], i_seq_res.sel, i_seq_res.flag
+  };
 
-  assign o_time.ns     = {ns_hi_r, ns_lo_r};
-  assign o_time.frac   = frac_r;
-  assign o_step        = step_r;
+  assign o_time.ns = {ns_hi_r, ns_lo_r};
+  assign o_time.frac = frac_r;
+  assign o_step = step_r;
 
 `ifndef SYNTHESIS
   logic [NS_W+FRAC_W-1:0] time_now;

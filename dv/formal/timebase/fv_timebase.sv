@@ -69,6 +69,13 @@ module fv_timebase
     assume ((i_trim <= TRIM_CLAMP_MAX) && (i_trim >= -TRIM_CLAMP_MAX));
   end
 
+  // Take writes as the register path delivers them, unwritten bytes zero
+  always_comb begin
+    for (int i = 0; i < NS_W / 8; i++) begin
+      if (i_reg_req.wr && !i_reg_req.wstrb[i]) assume (i_reg_req.wdata[8*i+:8] == 8'h00);
+    end
+  end
+
   // Decode requests
   always_comb begin
     for (int i = 0; i < NS_W / 8; i++) begin

@@ -73,16 +73,21 @@ module tb_timebase;
     end
   end
 
+  // Zero the unwritten bytes of a write, as the register path does
+  function automatic logic [63:0] written_bytes(input logic [63:0] data, input logic [7:0] wstrb);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) begin
+      value[8*i+:8] = wstrb[i] ? data[8*i+:8] : 8'h00;
+    end
+    return value;
+  endfunction
+
   // Decode a request from the inputs of one clock
   function automatic request_t decode(input reg_req_t req, input seq_res_t res);
-    request_t        r;
-    logic     [63:0] value;
-    for (int i = 0; i < 8; i++) begin
-      value[8*i+:8] = req.wstrb[i] ? req.wdata[8*i+:8] : 8'h00;
-    end
+    request_t r;
     r.load = req.wr && (req.wstrb[7:4] != 0) && ({req.addr[11:3], 3'b0} == REG_LOAD_LO);
     r.step = req.wr && (req.wstrb[7:4] != 0) && ({req.addr[11:3], 3'b0} == REG_STEP_LO);
-    r.host_value = value;
+    r.host_value = written_bytes(req.wdata, req.wstrb);
     r.offset = res.valid && res.last && (res.job == JOB_OFS);
     r.offset_value = res.value[71:8];
     return r;
@@ -226,6 +231,7 @@ module tb_timebase;
         end
       end
       req.dg = 1'($urandom_range(0, 1));
+      if (req.wr) req.wdata = written_bytes(req.wdata, req.wstrb);
     end
     return req;
   endfunction
@@ -294,7 +300,7 @@ module tb_timebase;
     reg_req       = '0;
     reg_req.wr    = 1'b1;
     reg_req.addr  = {group[11:3], 1'b1};
-    reg_req.wdata = value;
+    reg_req.wdata = written_bytes(value, wstrb);
     reg_req.wstrb = wstrb;
     reg_req.dg    = 1'($urandom_range(0, 1));
   endtask
