@@ -118,6 +118,7 @@ module odc_regs
 
   // Answers
   logic                          own_hit;
+  logic                          own_group;
   logic       [GROUP_DATA_W-1:0] own_rdata;
   logic                          rsp_hit;
   logic       [GROUP_DATA_W-1:0] rsp_rdata;
@@ -219,6 +220,10 @@ module odc_regs
   assign snap_match  = snap_valid_r & (snap_group_r == req_group);
 
   // Answer for the registers held here
+  // A group read at an unmapped word still returns the group's mapped word.
+  assign own_group = req_group inside {REG_ID[11:3], REG_IRQ_STATUS[11:3], REG_SYSTIME_LO[11:3],
+                                       REG_SYSTIME_FRAC[11:3]};
+
   always_comb begin
     case (req_r.addr)
       REG_ID[11:2],
@@ -235,7 +240,7 @@ module odc_regs
 
   always_comb begin
     own_rdata = '0;
-    if (own_hit) begin
+    if (own_group) begin
       case (req_group)
         REG_ID[11:3]: own_rdata = {{(WORD_W - CTRL_W) {1'b0}}, ctrl_r, ID_VALUE};
         REG_IRQ_STATUS[11:3]: begin

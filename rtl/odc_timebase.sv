@@ -90,7 +90,7 @@ module odc_timebase
 
   // Answer register reads
   assign o_reg_rsp.hit = load_group | step_group | trim_word;
-  assign o_reg_rsp.rdata = trim_word ? {{WORD_W{1'b0}}, applied_trim} : '0;
+  assign o_reg_rsp.rdata = (i_reg_req.addr[11:3] == REG_TRIM[11:3]) ? {{WORD_W{1'b0}}, applied_trim} : '0;
 
   // Commit on a write that carries the high word
   // The register path delivers unwritten bytes as zero, so the write data is
