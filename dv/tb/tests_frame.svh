@@ -2148,6 +2148,383 @@ task automatic frame_end_byte();
   frame_finish();
 endtask
 
+// Groups with one mapped and one unmapped word
+
+// SYNC model of the host-side part, fed with the writes that the block takes
+odc_sync_timeline        group_sync_time;
+odc_sync_model           group_sync;
+
+// Expected read bytes of the host-side part, by the edge that returns them
+bit                      group_watch_on = 1'b0;
+logic             [11:0] group_exp_addr        [longint unsigned];
+longint unsigned         group_exp_path        [longint unsigned];
+logic             [63:0] group_snap;
+bit                      group_snap_known;
+int unsigned             group_bytes_checked;
+
+localparam logic [11:0] GROUP_FRAME_SIDE[3] = '{REG_SYSTIME_FRAC, REG_LOOP3, REG_FWD3};
+localparam logic [11:0] GROUP_HOST_SIDE[6] = '{
+    REG_SYSTIME_FRAC,
+    REG_TRIM,
+    REG_FREQ_ALARM,
+    REG_FWD3,
+    REG_SYNC_STATUS,
+    REG_LATCH_FRAC
+};
+localparam logic [31:0] GROUP_HOST_TRIM = 32'hFFFE_94B7;
+localparam logic [31:0] GROUP_FREQ_ALARM = 32'h0012_3457;
+localparam logic [31:0] GROUP_FWD3 = 32'h0001_2345;
+
+// Return the group bases whose two words are not both mapped or both unmapped
+function automatic void frame_group_partial(output logic [11:0] bases[$]);
+  bases.delete();
+  for (int g = 0; g < 512; g++) begin
+    if (hmodel.mapped(12'(8 * g)) != hmodel.mapped(12'(8 * g + 4))) bases.push_back(12'(8 * g));
+  end
+endfunction
+
+// Mapped and unmapped word of a partly mapped group
+function automatic void frame_group_words(logic [11:0] base, output logic [11:0] mapped_word,
+                                          output logic [11:0] unmapped_word);
+  mapped_word   = hmodel.mapped(base) ? base : base + 12'h4;
+  unmapped_word = hmodel.mapped(base) ? base + 12'h4 : base;
+endfunction
+
+// Datagram reads of one group: unmapped then mapped word, mapped then
+// unmapped, and the upper half of the unmapped word before the whole group
+function automatic void frame_group_orders(logic [11:0] base, int order, output logic [11:0] first,
+                                           output int first_len, output logic [11:0] second,
+                                           output int second_len);
+  logic [11:0] mapped_word;
+  logic [11:0] unmapped_word;
+  frame_group_words(base, mapped_word, unmapped_word);
+  case (order)
+    0: begin
+      first = unmapped_word;
+      first_len = 4;
+      second = mapped_word;
+      second_len = 4;
+    end
+    1: begin
+      first = mapped_word;
+      first_len = 4;
+      second = unmapped_word;
+      second_len = 4;
+    end
+    default: begin
+      first = unmapped_word + 12'h2;
+      first_len = 2;
+      second = base;
+      second_len = 8;
+    end
+  endcase
+endfunction
+
+// Frame side: the frame model predicts SYSTIME_FRAC, LOOP3 and FWD3
+task automatic frame_group_frame_side();
+  odc_fpu fpu;
+  odc_fpu fast;
+  odc_datagram_t dgs[$];
+  longint unsigned at;
+  longint unsigned done;
+  int unsigned checked_before;
+  int unsigned bytes_sent;
+  frame_setup();
+  fpu = new(42, 1'b0);
+  fast = new(42, 1'b1);
+  fast.min_gap = 1;
+  fast.max_gap = 3;
+
+  // Measure the loops once, so LOOP3 holds a difference
+  frame_write_fwd(3, GROUP_FWD3);
+  at = tb_if.cycle + 200;
+  dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+  for (int k = 1; k < NUM_PORTS; k++) frame_return(k, at, 300 + 200 * k, 4'($urandom));
+  done = frame_send(at, 4'($urandom), dgs, 30, 1'b1, fpu);
+  clk_rst.before_edge(done + 60);
+  frame_check_rx("loop measurement");
+  if (NUM_PORTS > 3 && LOOP_DIFF_EN) begin
+    chk.note($sformatf("model: LOOP3 0x%08h FWD3 0x%08h", fmodel.loopk[3], fmodel.fwd[3]));
+    chk.check(fmodel.loopk[3] != 0, $sformatf("LOOP3 holds 0x%08h", fmodel.loopk[3]));
+    chk.check(fmodel.fwd[3] != 0, $sformatf("FWD3 holds 0x%08h", fmodel.fwd[3]));
+  end else begin
+    chk.note("LOOP3 and FWD3 are not built and read as zero");
+  end
+
+  // Read each group in three orders, one frame each
+  checked_before = frame_reads_checked;
+  bytes_sent = 0;
+  foreach (GROUP_FRAME_SIDE[i]) begin
+    for (int order = 0; order < 3; order++) begin
+      logic [11:0] first;
+      logic [11:0] second;
+      int first_len;
+      int second_len;
+      frame_group_orders({GROUP_FRAME_SIDE[i][11:3], 3'b000}, order, first, first_len, second,
+                         second_len);
+      chk.note($sformatf(
+               "frame side: read 0x%03h (%0d bytes), then 0x%03h (%0d bytes)",
+               first,
+               first_len,
+               second,
+               second_len
+               ));
+      dgs.delete();
+      dgs.push_back(frame_dg_read(first, first_len, 2));
+      dgs.push_back(frame_dg_read(second, second_len, 2 + first_len));
+      at   = tb_if.cycle + 60;
+      done = frame_send(at, 4'($urandom), dgs, 14, 1'b1, order == 2 ? fast : fpu);
+      bytes_sent += first_len + second_len;
+      clk_rst.before_edge(done + 60);
+    end
+  end
+  frame_finish();
+  chk.check(frame_reads_skipped == 0, "every frame-side read byte predicted by the model");
+  chk.check_eq("frame-side group bytes checked", frame_reads_checked - checked_before, bytes_sent);
+endtask
+
+// Expected group that a datagram read places on the register path in clock path
+function automatic logic [63:0] frame_group_expected(logic [11:3] group, longint unsigned path,
+                                                     output bit known);
+  logic [95:0] now;
+  logic [63:0] value;
+  logic [11:0] base;
+  base  = {group, 3'b000};
+  now   = hmodel.time_base.at(path);
+  known = hmodel.time_base.known(path) && !hmodel.servo_lost;
+
+  // A datagram reads the fraction of its own clock, not the host's stored one
+  if (base == REG_SYSTIME_FRAC) return {32'h0, now[31:0]};
+  if (base == {REG_SYNC_STATUS[11:3], 3'b000}) begin
+    group_sync.advance(path - 1);
+    known = group_sync.status_care() == '1;
+    return {32'h0, group_sync.status_value()};
+  end
+  value = hmodel.peek_group(group, path);
+  if (hmodel.latch.word_care(base, path) != '1 || hmodel.latch.word_care(base + 12'h4, path) != '1)
+    known = 1'b0;
+  return value;
+endfunction
+
+// Compare the read byte of an edge with the snapshot the model holds
+function automatic void frame_group_observe(longint unsigned at_edge);
+  logic [11:0] addr;
+  logic [ 7:0] expected;
+  if (!group_exp_addr.exists(at_edge)) begin
+    chk.check(tb_if.dg_rvalid === 1'b0, $sformatf("no read data at edge %0d", at_edge));
+    return;
+  end
+  addr = group_exp_addr[at_edge];
+  if (group_exp_path[at_edge] != 0)
+    group_snap = frame_group_expected(addr[11:3], group_exp_path[at_edge], group_snap_known);
+  expected = group_snap[8*addr[2:0]+:8];
+  chk.check(group_snap_known, $sformatf(
+            "byte 0x%03h at edge %0d: model has a settled value", addr, at_edge));
+  chk.check(tb_if.dg_rvalid === 1'b1 && tb_if.dg_rdata === expected, $sformatf(
+            "read byte 0x%03h at edge %0d: rvalid %b data 0x%02h, expected 0x%02h",
+            addr,
+            at_edge,
+            tb_if.dg_rvalid,
+            tb_if.dg_rdata,
+            expected
+            ));
+  group_bytes_checked++;
+  group_exp_addr.delete(at_edge);
+  group_exp_path.delete(at_edge);
+endfunction
+
+always @(negedge clk) begin
+  if (group_watch_on) frame_group_observe(tb_if.cycle + 1);
+end
+
+// One frame of datagram read strobes, gap clocks apart, within the spacing rules
+task automatic frame_group_host_frame(logic [11:0] addrs[$], int gap);
+  longint unsigned edge_num;
+  clk_rst.drive_point();
+  tb_if.sof_valid = 4'b0001;
+  tb_if.sof_phase = 4'($urandom);
+  hmodel.dg_start_of_frame(tb_if.cycle + 1);
+  clk_rst.clocks(1);
+  tb_if.sof_valid = '0;
+  clk_rst.clocks(SEQ_BUDGET + 8);
+  foreach (addrs[i]) begin
+    edge_num = tb_if.cycle + 1;
+    tb_if.dg_valid = 1'b1;
+    tb_if.dg_read = 1'b1;
+    tb_if.dg_write = 1'b0;
+    tb_if.dg_addr = addrs[i];
+    group_exp_addr[edge_num+DG_RD_LATENCY] = addrs[i];
+    group_exp_path[edge_num+DG_RD_LATENCY] = hmodel.dg_read_strobe(addrs[i], edge_num);
+    clk_rst.clocks(1);
+    tb_if.dg_valid = 1'b0;
+    tb_if.dg_read  = 1'b0;
+    if (gap > 1) clk_rst.clocks(gap - 1);
+  end
+  clk_rst.clocks(42);
+  tb_if.dg_frame_end = 1'b1;
+  tb_if.dg_frame_ok  = 1'b1;
+  hmodel.dg_frame_end(1'b1, tb_if.cycle + 1);
+  clk_rst.clocks(1);
+  tb_if.dg_frame_end = 1'b0;
+  tb_if.dg_frame_ok  = 1'b0;
+  clk_rst.clocks(SEQ_BUDGET + 8);
+endtask
+
+// SYNC register write, told to the block, the host model and the SYNC model
+task automatic frame_group_sync_write(logic [11:0] addr, logic [31:0] data);
+  host_write(addr, data, 4'hF, "SYNC register");
+  group_sync.write(addr, {data, data}, addr[2] ? 8'hF0 : 8'h0F, apb.last.done_edge - 1);
+endtask
+
+task automatic frame_group_sync_status(string what);
+  logic [31:0] data;
+  logic        err;
+  apb.read(REG_SYNC_STATUS, data, err);
+  group_sync.advance(apb.last.done_edge - 2);
+  chk.check(err === 1'b0 && group_sync.status_care() == '1, $sformatf(
+            "%s: SYNC_STATUS read without error and settled in the model", what));
+  chk.check_eq($sformatf("%s: SYNC_STATUS", what), data, group_sync.status_value());
+endtask
+
+// Host side: the host, SYNC and LATCH models predict the other groups
+task automatic frame_group_host_side();
+  logic [95:0] t;
+  longint unsigned reset_edge;
+  longint unsigned limit;
+  int unsigned bytes_sent;
+  logic [31:0] trim_word;
+  logic [31:0] alarm_word;
+  logic [31:0] fwd_word;
+  logic [31:0] frac_word;
+  latch_begin();
+  reset_edge = hmodel.time_base.ref_edge;
+  group_sync_time = new();
+  group_sync = new(FINE_EN, SYNC1_EN, group_sync_time);
+  group_sync_time.anchor(reset_edge, '0);
+  group_sync.reset(reset_edge);
+
+  // Set CFG_ERR with a refused configuration and START_LATE with a start
+  // time of zero, long past once the time has run for a microsecond
+  chk.note("SYNC_STATUS: a refused configuration, then a late start");
+  clk_rst.clocks(600);
+  frame_group_sync_write(REG_SYNC0_CYCLE, 32'd1255);
+  frame_group_sync_write(REG_SYNC0_WIDTH, 32'd1000);
+  frame_group_sync_write(REG_SYNC_CTRL, 32'h1);
+  clk_rst.clocks(SEQ_BUDGET + 8);
+  frame_group_sync_write(REG_SYNC0_CYCLE, 32'd5000);
+  frame_group_sync_write(REG_SYNC0_WIDTH, 32'd100);
+  frame_group_sync_write(REG_SYNC_CTRL, 32'h1);
+  clk_rst.clocks(SEQ_BUDGET + 8);
+  frame_group_sync_status("after the refusals");
+  chk.check(group_sync.status_value() != 0, "SYNC_STATUS holds a non-zero value");
+  host_write(REG_IRQ_STATUS, 32'(1) << IRQ_SYNC_ERR, 4'hF, "clear IRQ_SYNC_ERR");
+
+  // Give the RW registers values of their own
+  host_write(REG_FREQ_ALARM, GROUP_FREQ_ALARM, 4'hF, "FREQ_ALARM");
+  host_write(REG_HOST_TRIM, GROUP_HOST_TRIM, 4'hF, "HOST_TRIM");
+  host_write(REG_FWD3, GROUP_FWD3, 4'hF, "FWD3");
+
+  // Stamp one pulse on each LATCH input
+  latch_arm(2'b11);
+  t = latch_ahead(60);
+  latch_pulse(0, t, 30);
+  latch_pulse(1, t + {64'd17, $urandom}, 40);
+  latch_wait_idle();
+  host_read_only(REG_LATCH_FRAC, "LATCH_FRAC");
+
+  // Wait for the first free-run move, which takes the trim to HOST_TRIM
+  chk.note("wait for the free-run move to HOST_TRIM");
+  limit = reset_edge + 40_000;
+  do begin
+    clk_rst.clocks(256);
+    hmodel.settle(tb_if.cycle);
+    void'(hmodel.time_base.at(tb_if.cycle));
+  end while (hmodel.time_base.trim != int'(GROUP_HOST_TRIM) && tb_if.cycle < limit);
+  clk_rst.clocks(16);
+  host_read_only(REG_TRIM, "TRIM");
+  host_read_time("time with the trim");
+  host_read_only(REG_FREQ_ALARM, "FREQ_ALARM");
+  host_read_only(REG_FWD3, "FWD3");
+
+  // Check that each built register holds a non-zero value
+  hmodel.settle(tb_if.cycle);
+  trim_word  = hmodel.time_base.trim;
+  alarm_word = hmodel.word_value(REG_FREQ_ALARM);
+  fwd_word   = hmodel.word_value(REG_FWD3);
+  frac_word  = hmodel.word_value(REG_LATCH_FRAC);
+  chk.note($sformatf(
+           "model: TRIM 0x%08h FREQ_ALARM 0x%08h FWD3 0x%08h SYNC_STATUS 0x%08h LATCH_FRAC 0x%08h",
+           trim_word,
+           alarm_word,
+           fwd_word,
+           group_sync.status_value(),
+           frac_word
+           ));
+  chk.check_eq("TRIM at HOST_TRIM", trim_word, GROUP_HOST_TRIM);
+  chk.check(alarm_word != 0, "FREQ_ALARM holds a non-zero value");
+  if (NUM_PORTS > 3 && LOOP_DIFF_EN) chk.check(fwd_word != 0, "FWD3 holds a non-zero value");
+  if (NUM_LATCH != 0) chk.check(frac_word != 0, "LATCH_FRAC holds a non-zero value");
+
+  // Read each group in three orders, one frame each
+  group_exp_addr.delete();
+  group_exp_path.delete();
+  group_bytes_checked = 0;
+  bytes_sent = 0;
+  group_watch_on = 1'b1;
+  foreach (GROUP_HOST_SIDE[i]) begin
+    for (int order = 0; order < 3; order++) begin
+      logic [11:0] addrs[$];
+      logic [11:0] first;
+      logic [11:0] second;
+      int first_len;
+      int second_len;
+      frame_group_orders({GROUP_HOST_SIDE[i][11:3], 3'b000}, order, first, first_len, second,
+                         second_len);
+      chk.note($sformatf(
+               "host side: read 0x%03h (%0d bytes), then 0x%03h (%0d bytes)",
+               first,
+               first_len,
+               second,
+               second_len
+               ));
+      addrs.delete();
+      for (int b = 0; b < first_len; b++) addrs.push_back(first + 12'(b));
+      for (int b = 0; b < second_len; b++) addrs.push_back(second + 12'(b));
+      bytes_sent += first_len + second_len;
+      frame_group_host_frame(addrs, order == 0 ? 1 : (order == 1 ? 3 : 42));
+    end
+  end
+  group_watch_on = 1'b0;
+  chk.check_eq("host-side group bytes checked", group_bytes_checked, bytes_sent);
+  chk.check(group_exp_addr.size() == 0, "every host-side read byte returned");
+
+  // The registers still hold their values after the reads
+  host_read_only(REG_TRIM, "TRIM after the frames");
+  host_read_only(REG_FREQ_ALARM, "FREQ_ALARM after the frames");
+  host_read_only(REG_FWD3, "FWD3 after the frames");
+  host_read_only(REG_LATCH_FRAC, "LATCH_FRAC after the frames");
+  frame_group_sync_status("after the frames");
+  latch_finish();
+endtask
+
+// Datagram reads of every partly mapped group, unmapped word first and last
+task automatic frame_group_unmapped();
+  logic [11:0] bases[$];
+  if (hmodel == null) host_model_new();
+  frame_group_partial(bases);
+  foreach (bases[i]) begin
+    bit covered;
+    covered = 1'b0;
+    foreach (GROUP_FRAME_SIDE[j]) if (GROUP_FRAME_SIDE[j][11:3] == bases[i][11:3]) covered = 1'b1;
+    foreach (GROUP_HOST_SIDE[j]) if (GROUP_HOST_SIDE[j][11:3] == bases[i][11:3]) covered = 1'b1;
+    chk.check(covered, $sformatf("partly mapped group 0x%03h is read", bases[i]));
+    chk.note($sformatf("partly mapped group 0x%03h", bases[i]));
+  end
+  chk.check_eq("partly mapped groups in the register map", bases.size(), 7);
+  frame_group_frame_side();
+  frame_group_host_side();
+endtask
+
 task automatic run_frame_test(string name, output bit found);
   found = 1'b1;
   frame_regs_open = 0;
@@ -2175,6 +2552,7 @@ task automatic run_frame_test(string name, output bit found);
     "frame_open_points": frame_open_points();
     "frame_errors": frame_errors();
     "frame_end_byte": frame_end_byte();
+    "frame_group_unmapped": frame_group_unmapped();
     default: found = 1'b0;
   endcase
 endtask

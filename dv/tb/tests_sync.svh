@@ -1482,7 +1482,8 @@ task automatic sync_open_points();
     sync_wait_until(start + 300);
     sync_model.advance(tb_if.cycle);
     hit = sync_model.next_hit(0);
-    sync_check_at(longint'(hit) + d, $sformatf("single-shot read at the fall hit %+0d", d));
+    sync_check_at(longint'(hit) + d, $sformatf("single-shot read at the fall hit %s%0d", d < 0 ? "-" : "+",
+                                                  d < 0 ? -d : d));
     sync_wait_ns(3000);
     sync_compare("single-shot stop");
     sync_check_status("single-shot stop");
@@ -1514,7 +1515,8 @@ task automatic sync_open_points();
       sync_activate(SYNC_CYCLIC, 1'b0);
       sync_model.advance(tb_if.cycle);
       hit = sync_model.next_hit(0);
-      chk.note($sformatf("step of %0s100 ns landing at the hit %+0d", dir ? "-" : "+", d));
+      chk.note($sformatf("step of %0s100 ns landing at the hit %s%0d", dir ? "-" : "+", d < 0 ? "-" : "+",
+                         d < 0 ? -d : d));
       sync_step_at(longint'(hit) + d, dir ? -64'sd100 : 64'sd100);
       sync_wait_ns(12000);
       sync_compare("step at a hit");

@@ -58,6 +58,29 @@ previous measurement converts). The RTL agrees with the model in each.
 `frame_errors` switches off every assertion of `odc_port_latch` while it
 sends the second start of frame, because the unit asserts that spacing.
 
+## F4. A group read that starts at the unmapped word returns 0 for SYSTIME_FRAC and TRIM
+
+- Rule: section Time-datagram engine, Reads of other registers: the first
+  read byte of a group in a frame reads the whole 8-byte group on the register
+  path, later read bytes of the group return that snapshot, and only unmapped
+  addresses read as 0. Section Register path: a datagram read of
+  `SYSTIME_FRAC` returns the current fraction.
+- Stimulus: one frame reads 0x02C to 0x02F and then 0x028 to 0x02B, another
+  reads 0x02E, 0x02F and then 0x028 to 0x02F. The same for the group at 0x040
+  (`TRIM`, after a `HOST_TRIM` write of 0xFFFE_94B7 and the first free-run
+  move). Reads that start at the mapped word are made too.
+- Expected: the `SYSTIME_FRAC` bytes hold the fraction of the clock in which
+  the first strobe's group read is on the path (0xBF33_A6F0 in clock 25,276
+  for the frame whose first strobe, of 0x02C, is sampled at edge 25,274), and
+  the `TRIM` bytes hold 0xFFFE_94B7.
+- Seen: every `SYSTIME_FRAC` and `TRIM` byte of such a frame reads 0x00 (18
+  failed checks on each build). Frames that start at the mapped word pass.
+  The groups at 0x090, 0x128, 0x138, 0x208 and 0x330 pass in every order.
+- Tests: `frame_group_unmapped_def` (seed 1) and
+  `frame_group_unmapped_min_rs7` (seed 2, random start 7).
+- Status: resolved. The host interface and the time base now answer a group
+  read at the unmapped word with the whole group, and both tests pass.
+
 ## Run commands
 
 From the repository root, with `$SIM` set to the simulator command that
