@@ -28,8 +28,8 @@ base registers the trim together with the nominal fraction, so a new trim
 first advances the time from clock k+1 to clock k+2 when it is presented in
 clock k. The servo keeps the trim within ±4,026,531 (500 ppm), and the time
 base relies on that without clamping it again. ``TRIM`` reads the trim that is
-used for the increment in the clock of the read. Until the servo is built the
-trim is zero and the time advances by exactly 1.875 ns per clock.
+used for the increment in the clock of the read. With the trim at zero the
+time advances by exactly 1.875 ns per clock.
 
 Load, step and offset step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

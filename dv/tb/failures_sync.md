@@ -155,5 +155,6 @@ All of these agree with the RTL on the current tree.
   the same reason it cannot be seen whether the placement uses the full 32-bit
   fraction of t(k) or only its top 8 bits. These cases need a trim other than
   zero, which only the servo can set.
-- The jitter run measures the trim-zero case only. The servo is not built, so
-  the slew term of section Jitter is zero in every run.
+- The jitter run of these tests measures the trim-zero case only, so the slew
+  term of section Jitter is zero there. The three-node line runs it with the
+  servo in the loop (`line_jitter_def`).
