@@ -132,8 +132,9 @@ module tb_timebase;
       end
       expected_hit   = 2'b00;
       expected_rdata = 64'h0;
-      if (reg_req.addr == REG_TRIM[11:2]) begin
-        expected_hit   = 2'b01;
+      // The unmapped word of the TRIM group still answers with the group
+      if (reg_req.addr[11:3] == REG_TRIM[11:3]) begin
+        expected_hit   = {1'b0, !reg_req.addr[2]};
         expected_rdata = {32'h0, ref_trim};
       end else if ((reg_req.addr[11:3] == REG_LOAD_LO[11:3])
           || (reg_req.addr[11:3] == REG_STEP_LO[11:3])) begin
