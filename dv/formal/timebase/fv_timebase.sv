@@ -160,8 +160,8 @@ module fv_timebase
   always_comb begin
     if (init_r) begin
       // registers not yet reset
-    end else if (i_reg_req.addr == REG_TRIM[11:2]) begin
-      assert (reg_rsp.hit && (reg_rsp.rdata == {32'h0, trim_r}));
+    end else if (i_reg_req.addr[11:3] == REG_TRIM[11:3]) begin
+      assert ((reg_rsp.hit == !i_reg_req.addr[2]) && (reg_rsp.rdata == {32'h0, trim_r}));
     end else if ((i_reg_req.addr[11:3] == REG_LOAD_LO[11:3])
         || (i_reg_req.addr[11:3] == REG_STEP_LO[11:3])) begin
       assert (reg_rsp.hit && (reg_rsp.rdata == 64'h0));
