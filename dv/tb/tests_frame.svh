@@ -2028,9 +2028,9 @@ task automatic frame_errors();
 
   // OVERRUN and NOT_READY: a port-0 start of frame during the previous frame
   // job opens a frame without a compensated time, which the latches ignore.
-  // The receive latches assert the start-of-frame spacing, so their
-  // assertions are off until both cases have passed.
-  $assertoff(0, dut.u_port_latch);
+  // The receive latches assert the start-of-frame spacing, so that
+  // assertion is off until both cases have passed.
+  $assertoff(0, dut.u_port_latch.a_sof0_spacing);
   begin
     odc_datagram_t dgs[$];
     ts_t comp;
@@ -2070,7 +2070,7 @@ task automatic frame_errors();
     frame_clear_dg_status();
     at = tb_if.cycle + 60;
   end
-  $asserton(0, dut.u_port_latch);
+  $asserton(0, dut.u_port_latch.a_sof0_spacing);
 
   // ARM_LOST: a datagram arm one clock after the start of frame, while the
   // previous measurement still converts the ports that returned just before it
