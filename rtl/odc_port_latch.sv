@@ -27,6 +27,7 @@ module odc_port_latch
   localparam int LAST_PORT = MAX_PORTS - 1;
   localparam int FRAME_JOB = int'(JOB_FRAME);
   localparam int PORT_JOB = int'(JOB_PORT1) - 1;
+  localparam bit LOOP_BUILT = LOOP_DIFF_EN && NUM_PORTS > 1;
   localparam logic [11:3] GROUP_ARM = REG_RX_ARM[11:3];
   localparam logic [11:3] GROUP_RX0 = REG_RX0_LO[11:3];
   localparam logic [11:3] GROUP_RX12 = REG_RX1[11:3];
@@ -44,16 +45,6 @@ module odc_port_latch
   localparam int ST_VALID = 8;
   localparam int ST_RANGE = 12;
 
-  // Built ports and loop differences
-  logic [LAST_PORT:1] port_en;
-  logic [LAST_PORT:1] loop_en;
-  always_comb begin
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      port_en[k] = (k < NUM_PORTS);
-      loop_en[k] = (k < NUM_PORTS) && LOOP_DIFF_EN;
-    end
-  end
-
   // Frame context of port 0
   logic                           frame_busy_r;
   logic                           frame_req_r;
@@ -62,43 +53,41 @@ module odc_port_latch
   logic                           frame_done_r;
   logic                           frame_step_r;
   logic                           frame_bad_r;
-  logic [ TS32_W-1:0]             t0_r;
-
-  // Downstream port slots
-  logic [LAST_PORT:1]             win_r;
-  logic [LAST_PORT:1]             held_r;
-  logic [LAST_PORT:1][TS32_W-1:0] raw_r;
-  logic [LAST_PORT:1][       3:0] code_r;
-  logic [LAST_PORT:1]             req_r;
-  logic [LAST_PORT:1]             conv_r;
 
   // Measurement
   logic                           meas_r;
   logic                           meas_cur_r;
   logic                           host_pend_r;
   logic                           rx0_need_r;
-  logic [LAST_PORT:1]             need_r;
   logic                           meas_inval_r;
-  logic [ TS32_W-1:0]             meas_t0_r;
 
-  // Visible registers
+  // Port 0 result and status
   logic [   TS_W-1:0]             rx0_r;
-  logic [LAST_PORT:1][TS32_W-1:0] rx_r;
-  logic [LAST_PORT:1][      31:0] loop_r;
-  logic [LAST_PORT:1][      31:0] fwd_r;
   logic                           st_done_r;
   logic                           st_invalid_r;
   logic                           st_overrun_r;
   logic                           st_arm_lost_r;
-  logic [LAST_PORT:0]             st_valid_r;
-  logic [LAST_PORT:1]             st_range_r;
+  logic                           st_valid0_r;
   logic                           irq_done_r;
+
+  // Downstream ports as seen by the shared logic, zero where a port is not built
+  logic [LAST_PORT:1]             port_req;
+  logic [LAST_PORT:1]             port_conv;
+  logic [LAST_PORT:1]             port_need;
+  logic [LAST_PORT:1]             port_drop;
+  logic [LAST_PORT:1]             port_raise;
+  logic [LAST_PORT:1]             port_local;
+  logic [LAST_PORT:1]             port_valid;
+  logic [LAST_PORT:1]             port_range;
+  logic [LAST_PORT:1][TS32_W-1:0] port_rx;
+  logic [LAST_PORT:1][      31:0] port_loop;
+  logic [LAST_PORT:1][      31:0] port_fwd;
 
   // Reads have no side effects in this unit
   logic                           unused_read;
   assign unused_read = i_reg_req.rd;
 
-  // Register access decode
+  // Decode register accesses
   logic [11:3] group;
   logic        wr_arm;
   logic        host_arm;
@@ -108,44 +97,21 @@ module odc_port_latch
   assign wr_arm   = i_reg_req.wr && group == GROUP_ARM && |i_reg_req.wstrb[3:0];
   assign host_arm = wr_arm && !i_reg_req.dg;
   assign dg_arm   = wr_arm && i_reg_req.dg;
-  always_comb begin
-    status_clear = '0;
-    if (i_reg_req.wr && group == GROUP_ARM) begin
-      for (int b = 0; b < 4; b++) begin
-        if (i_reg_req.wstrb[4+b]) status_clear[8*b+:8] = i_reg_req.wdata[32+8*b+:8];
-      end
-    end
-  end
 
-  // Sequencer results
-  logic               res_frame;
-  logic               res_frame_t0;
-  logic               res_frame_local;
-  logic [LAST_PORT:1] res_port;
-  logic [LAST_PORT:1] res_loop;
-  logic [LAST_PORT:1] res_local;
-  logic [   TS_W-1:0] res_value;
-  logic [       31:0] res_saturated;
+  // Unwritten bytes of wdata are zero on the register path
+  assign status_clear = (i_reg_req.wr && group == GROUP_ARM) ? i_reg_req.wdata[63:32] : '0;
+
+  // Decode sequencer results
+  logic            res_frame;
+  logic            res_frame_t0;
+  logic            res_frame_local;
+  logic [TS_W-1:0] res_value;
   assign res_value = i_seq_res.value;
   assign res_frame = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
   assign res_frame_t0 = res_frame && i_seq_res.sel == 2'd0;
   assign res_frame_local = res_frame && i_seq_res.last;
-  always_comb begin
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      res_port[k]  = port_en[k] && i_seq_res.valid && i_seq_res.job == job_e'(PORT_JOB + k);
-      res_loop[k]  = res_port[k] && loop_en[k] && i_seq_res.sel == 2'd1;
-      res_local[k] = res_port[k] && i_seq_res.last;
-    end
-  end
 
-  // Saturate a signed difference to {ns[23:0], frac[7:0]}
-  always_comb begin
-    if (!i_seq_res.flag[0]) res_saturated = res_value[31:0];
-    else if (res_value[TS_W-1]) res_saturated = 32'h8000_0000;
-    else res_saturated = 32'h7FFF_FFFF;
-  end
-
-  // Port-0 start of frame
+  // Take or drop a port-0 start of frame
   logic frame_free;
   logic sof0_take;
   logic sof0_drop;
@@ -153,19 +119,7 @@ module odc_port_latch
   assign sof0_take  = i_sof_valid[0] && frame_free;
   assign sof0_drop  = i_sof_valid[0] && !frame_free;
 
-  // Downstream captures
-  logic [LAST_PORT:1] sof_k;
-  logic [LAST_PORT:1] capture;
-  logic [LAST_PORT:1] capture_drop;
-  always_comb begin
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      sof_k[k]        = port_en[k] && i_sof_valid[k] && win_r[k] && !sof0_take;
-      capture[k]      = sof_k[k] && !req_r[k];
-      capture_drop[k] = sof_k[k] && req_r[k];
-    end
-  end
-
-  // Port-0 time as it stands this clock
+  // Select the port-0 time as it stands this clock
   logic            local0_ready;
   logic [TS_W-1:0] local0_now;
   logic            bad0_now;
@@ -173,30 +127,18 @@ module odc_port_latch
   assign local0_now   = frame_done_r ? frame_ts_r : res_value;
   assign bad0_now     = frame_done_r ? frame_bad_r : (frame_step_r || i_step);
 
-  // Port conversion requests
-  logic               t0_ok;
-  logic [LAST_PORT:1] raise;
-  assign t0_ok = !LOOP_DIFF_EN || !rx0_need_r;
-  always_comb begin
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      raise[k] = meas_r && need_r[k] && held_r[k] && t0_ok && !req_r[k] && !conv_r[k];
-    end
-  end
+  // Let ports convert once t0 is known
+  logic t0_ok;
+  assign t0_ok = !LOOP_BUILT || !rx0_need_r;
 
-  // Work left after this clock for the running measurement
+  // Find the work left after this clock
   logic busy_after;
   logic commit0_res;
   assign commit0_res = rx0_need_r && res_frame_local;
-  always_comb begin
-    busy_after = rx0_need_r && !commit0_res;
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      busy_after |= req_r[k] || raise[k] || (conv_r[k] && !res_local[k]) ||
-                    (need_r[k] && !sof0_take);
-    end
-    busy_after &= meas_r;
-  end
+  assign busy_after = meas_r && ((rx0_need_r && !commit0_res) || |port_req || |port_raise ||
+                                 |(port_conv & ~port_local) || (|port_need && !sof0_take));
 
-  // Arm decisions
+  // Decide on arms
   logic meas_current;
   logic start_host;
   logic start_dg_sof;
@@ -205,6 +147,7 @@ module odc_port_latch
   logic start_any;
   logic dg_lost;
   logic commit0_arm;
+  logic commit0;
   logic done_now;
   assign meas_current = meas_cur_r && !sof0_take;
   assign start_host = sof0_take && host_pend_r && !busy_after;
@@ -215,19 +158,17 @@ module odc_port_latch
   assign start_at_sof = start_host || start_dg_sof;
   assign start_any = start_at_sof || start_dg_now;
   assign commit0_arm = start_dg_now && local0_ready;
+  assign commit0 = commit0_res || commit0_arm;
   assign done_now = meas_r && !busy_after;
 
-  // Steps that fall inside the measurement
+  // Flag steps that fall inside the measurement
+  logic step_now;
   logic inval_now;
-  always_comb begin
-    inval_now = meas_inval_r || (i_step && (rx0_need_r || |req_r || |conv_r)) ||
-                (commit0_res && (frame_step_r || i_step));
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      if (raise[k] && (frame_step_r || i_step)) inval_now = 1'b1;
-    end
-  end
+  assign step_now = frame_step_r || i_step;
+  assign inval_now = meas_inval_r || (i_step && (rx0_need_r || |port_req || |port_conv)) ||
+                     (commit0_res && step_now) || (|port_raise && step_now);
 
-  // Frame slot and captures
+  // Frame slot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       frame_busy_r <= 1'b0;
@@ -235,17 +176,12 @@ module odc_port_latch
       frame_done_r <= 1'b0;
       frame_step_r <= 1'b0;
       frame_bad_r  <= 1'b0;
-      win_r        <= '0;
-      held_r       <= '0;
-      req_r        <= '0;
-      conv_r       <= '0;
     end else begin
-      // Track steps since the frame opened
-      frame_step_r <= frame_step_r || i_step;
+      frame_step_r <= step_now;
       if (res_frame_local) begin
         frame_busy_r <= 1'b0;
         frame_done_r <= 1'b1;
-        frame_bad_r  <= frame_step_r || i_step;
+        frame_bad_r  <= step_now;
       end
       if (frame_req_r && i_seq_gnt[FRAME_JOB]) frame_req_r <= 1'b0;
 
@@ -255,30 +191,12 @@ module odc_port_latch
         frame_req_r  <= 1'b1;
         frame_done_r <= 1'b0;
         frame_step_r <= i_step;
-        win_r        <= port_en;
-        held_r       <= '0;
-      end
-
-      for (int k = 1; k <= LAST_PORT; k++) begin
-        if (capture[k]) begin
-          held_r[k] <= 1'b1;
-          win_r[k]  <= 1'b0;
-        end
-        if (capture_drop[k]) win_r[k] <= 1'b0;
-        if (raise[k]) begin
-          req_r[k]  <= 1'b1;
-          held_r[k] <= 1'b0;
-        end
-        if (req_r[k] && i_seq_gnt[PORT_JOB+k]) begin
-          req_r[k]  <= 1'b0;
-          conv_r[k] <= 1'b1;
-        end
-        if (res_local[k]) conv_r[k] <= 1'b0;
       end
     end
   end
 
-  // Capture data, no reset needed because flags qualify it
+  // Hold the raw capture until the grant, then the local time. Flags qualify
+  // the data, so it needs no reset.
   always_ff @(posedge i_clk) begin
     if (sof0_take) begin
       frame_ts_r   <= {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]};
@@ -286,14 +204,6 @@ module odc_port_latch
     end else if (res_frame_local) begin
       frame_ts_r <= res_value;
     end
-    if (res_frame_t0) t0_r <= res_value[TS32_W-1:0];
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      if (capture[k]) begin
-        raw_r[k]  <= {i_time.ns[31:0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
-        code_r[k] <= i_sof_phase[k];
-      end
-    end
-    if (commit0_res || commit0_arm) meas_t0_r <= t0_r;
   end
 
   // Measurement control
@@ -303,7 +213,6 @@ module odc_port_latch
       meas_cur_r   <= 1'b0;
       host_pend_r  <= 1'b0;
       rx0_need_r   <= 1'b0;
-      need_r       <= '0;
       meas_inval_r <= 1'b0;
       irq_done_r   <= 1'b0;
     end else begin
@@ -315,43 +224,28 @@ module odc_port_latch
       if (start_any) host_pend_r <= 1'b0;
       if (host_arm) host_pend_r <= 1'b1;
 
-      // Close the windows of the measured frame
-      if (sof0_take) begin
-        meas_cur_r <= 1'b0;
-        need_r     <= '0;
-      end
+      if (sof0_take) meas_cur_r <= 1'b0;
       if (commit0_res) rx0_need_r <= 1'b0;
-      for (int k = 1; k <= LAST_PORT; k++) begin
-        if (raise[k]) need_r[k] <= 1'b0;
-      end
-
       meas_inval_r <= inval_now;
 
       // Start a measurement
       if (start_any) begin
         meas_cur_r   <= 1'b1;
-        need_r       <= port_en;
         rx0_need_r   <= !commit0_arm;
         meas_inval_r <= commit0_arm && bad0_now;
       end
     end
   end
 
-  // Visible registers
+  // Port 0 result and status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rx0_r         <= '0;
-      rx_r          <= '0;
-      loop_r        <= '0;
       st_done_r     <= 1'b0;
       st_invalid_r  <= 1'b0;
       st_overrun_r  <= 1'b0;
       st_arm_lost_r <= 1'b0;
-      st_valid_r    <= '0;
-      st_range_r    <= '0;
-      for (int k = 1; k <= LAST_PORT; k++) begin
-        fwd_r[k] <= port_en[k] && LOOP_DIFF_EN ? FWD_DEFAULT : '0;
-      end
+      st_valid0_r   <= 1'b0;
     end else begin
       // Clear sticky bits written with one
       if (status_clear[ST_DONE]) st_done_r <= 1'b0;
@@ -360,7 +254,7 @@ module odc_port_latch
       if (status_clear[ST_ARM_LOST]) st_arm_lost_r <= 1'b0;
 
       // Record errors
-      if (sof0_drop || |capture_drop) st_overrun_r <= 1'b1;
+      if (sof0_drop || |port_drop) st_overrun_r <= 1'b1;
       if (dg_lost) st_arm_lost_r <= 1'b1;
 
       // Report a finished measurement
@@ -369,70 +263,230 @@ module odc_port_latch
         if (inval_now) st_invalid_r <= 1'b1;
       end
 
-      // Write converted times
-      if (commit0_res || commit0_arm) begin
-        rx0_r         <= local0_now;
-        st_valid_r[0] <= 1'b1;
-      end
-      for (int k = 1; k <= LAST_PORT; k++) begin
-        if (res_local[k]) begin
-          rx_r[k]       <= res_value[TS32_W-1:0];
-          st_valid_r[k] <= 1'b1;
-        end
-        if (res_loop[k]) begin
-          loop_r[k]     <= res_saturated;
-          st_range_r[k] <= i_seq_res.flag[0];
-        end
+      if (commit0) begin
+        rx0_r       <= local0_now;
+        st_valid0_r <= 1'b1;
       end
 
       // A new measurement clears its own results
       if (start_any) begin
         st_done_r    <= 1'b0;
         st_invalid_r <= 1'b0;
-        st_range_r   <= '0;
-        st_valid_r   <= {{LAST_PORT{1'b0}}, commit0_arm};
+        st_valid0_r  <= commit0_arm;
+      end
+    end
+  end
+
+  // Keep t0 of the current frame and of the measured frame for loop differences
+  logic [TS32_W-1:0] meas_t0;
+  if (LOOP_BUILT) begin : g_t0
+    logic [TS32_W-1:0] t0_r;
+    logic [TS32_W-1:0] meas_t0_r;
+    always_ff @(posedge i_clk) begin
+      if (res_frame_t0) t0_r <= res_value[TS32_W-1:0];
+      if (commit0) meas_t0_r <= t0_r;
+    end
+    assign meas_t0 = meas_t0_r;
+  end else begin : g_no_t0
+    logic unused_t0;
+    assign unused_t0 = ^{res_frame_t0, t0_ok, meas_t0, i_seq_res.flag};
+    assign meas_t0   = '0;
+  end
+
+  // Downstream ports
+  for (genvar k = 1; k <= LAST_PORT; k++) begin : g_port
+    if (k < NUM_PORTS) begin : g_built
+      logic              win_r;
+      logic              held_r;
+      logic              req_r;
+      logic              conv_r;
+      logic              need_r;
+      logic              valid_r;
+      logic [TS32_W-1:0] raw_r;
+      logic [       3:0] code_r;
+      logic [TS32_W-1:0] rx_r;
+
+      // Decode this port's events and results
+      logic              sof;
+      logic              capture;
+      logic              raise;
+      logic              res_port;
+      logic              res_local;
+      assign sof = i_sof_valid[k] && win_r && !sof0_take;
+      assign capture = sof && !req_r;
+      assign raise = meas_r && need_r && held_r && t0_ok && !req_r && !conv_r;
+      assign res_port = i_seq_res.valid && i_seq_res.job == job_e'(PORT_JOB + k);
+      assign res_local = res_port && i_seq_res.last;
+
+      // Slot and conversion state
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          win_r  <= 1'b0;
+          held_r <= 1'b0;
+          req_r  <= 1'b0;
+          conv_r <= 1'b0;
+        end else begin
+          if (sof0_take) begin
+            win_r  <= 1'b1;
+            held_r <= 1'b0;
+          end
+          if (sof) win_r <= 1'b0;
+          if (capture) held_r <= 1'b1;
+          if (raise) begin
+            req_r  <= 1'b1;
+            held_r <= 1'b0;
+          end
+          if (req_r && i_seq_gnt[PORT_JOB+k]) begin
+            req_r  <= 1'b0;
+            conv_r <= 1'b1;
+          end
+          if (res_local) conv_r <= 1'b0;
+        end
       end
 
-      // Forwarding constants
-      for (int k = 1; k <= LAST_PORT; k++) begin
-        if (i_reg_req.wr && port_en[k] && LOOP_DIFF_EN) begin
-          for (int b = 0; b < 4; b++) begin
-            if (k == 1 && group == GROUP_FWD12 && i_reg_req.wstrb[b])
-              fwd_r[k][8*b+:8] <= i_reg_req.wdata[8*b+:8];
-            if (k == 2 && group == GROUP_FWD12 && i_reg_req.wstrb[4+b])
-              fwd_r[k][8*b+:8] <= i_reg_req.wdata[32+8*b+:8];
-            if (k == 3 && group == GROUP_FWD3 && i_reg_req.wstrb[b])
-              fwd_r[k][8*b+:8] <= i_reg_req.wdata[8*b+:8];
+      // Capture data, qualified by held_r and req_r
+      always_ff @(posedge i_clk) begin
+        if (capture) begin
+          raw_r  <= {i_time.ns[31:0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
+          code_r <= i_sof_phase[k];
+        end
+      end
+
+      // Measurement of this port
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          need_r  <= 1'b0;
+          valid_r <= 1'b0;
+          rx_r    <= '0;
+        end else begin
+          if (sof0_take || raise) need_r <= 1'b0;
+          if (res_local) begin
+            rx_r    <= res_value[TS32_W-1:0];
+            valid_r <= 1'b1;
+          end
+          if (start_any) begin
+            need_r  <= 1'b1;
+            valid_r <= 1'b0;
           end
         end
       end
+
+      // Loop difference and forwarding constant
+      if (LOOP_DIFF_EN) begin : g_loop
+        logic [31:0] loop_r;
+        logic [31:0] fwd_r;
+        logic        range_r;
+        logic        res_loop;
+        logic [ 3:0] fwd_strobe;
+        logic [31:0] fwd_data;
+        assign res_loop = res_port && i_seq_res.sel == 2'd1;
+
+        // FWD1 and FWD3 are low words of their groups, FWD2 the high word
+        if (k == 2) begin : g_high
+          assign fwd_strobe = (i_reg_req.wr && group == GROUP_FWD12) ? i_reg_req.wstrb[7:4] : '0;
+          assign fwd_data   = i_reg_req.wdata[63:32];
+        end else begin : g_low
+          assign fwd_strobe = (i_reg_req.wr && group == (k == 1 ? GROUP_FWD12 : GROUP_FWD3)) ?
+                              i_reg_req.wstrb[3:0] : '0;
+          assign fwd_data = i_reg_req.wdata[31:0];
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            loop_r  <= '0;
+            range_r <= 1'b0;
+            fwd_r   <= FWD_DEFAULT;
+          end else begin
+            // Saturate the signed difference to {ns[23:0], frac[7:0]}
+            if (res_loop) begin
+              if (!i_seq_res.flag[0]) loop_r <= res_value[31:0];
+              else if (res_value[TS_W-1]) loop_r <= 32'h8000_0000;
+              else loop_r <= 32'h7FFF_FFFF;
+              range_r <= i_seq_res.flag[0];
+            end
+            if (start_any) range_r <= 1'b0;
+            for (int b = 0; b < 4; b++) begin
+              if (fwd_strobe[b]) fwd_r[8*b+:8] <= fwd_data[8*b+:8];
+            end
+          end
+        end
+
+        assign port_loop[k]  = loop_r;
+        assign port_fwd[k]   = fwd_r;
+        assign port_range[k] = range_r;
+      end else begin : g_no_loop
+        assign port_loop[k]  = '0;
+        assign port_fwd[k]   = '0;
+        assign port_range[k] = 1'b0;
+      end
+
+      // Request and operands
+      seq_opnd_t opnd;
+      always_comb begin
+        opnd = '0;
+        opnd.a = {{(TS_W - TS32_W) {1'b0}}, raw_r};
+        opnd.code = code_r;
+        opnd.d = {i_offset, {TS_FRAC_W{1'b0}}};
+        if (LOOP_DIFF_EN) begin
+          opnd.b = {{(TS_W - TS32_W) {1'b0}}, meas_t0};
+          opnd.c = {{(TS_W - 32) {1'b0}}, port_fwd[k]};
+          opnd.mode = 2'b01;
+        end
+      end
+      assign o_seq_req[PORT_JOB+k]  = req_r;
+      assign o_seq_opnd[PORT_JOB+k] = opnd;
+
+      assign port_req[k]   = req_r;
+      assign port_conv[k]  = conv_r;
+      assign port_need[k]  = need_r;
+      assign port_drop[k]  = sof && req_r;
+      assign port_raise[k] = raise;
+      assign port_local[k] = res_local;
+      assign port_valid[k] = valid_r;
+      assign port_rx[k]    = rx_r;
+
+`ifndef SYNTHESIS
+      // One job at a time, raw time held until the grant
+      a_port_req_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_r && !i_seq_gnt[PORT_JOB+k] |=> req_r);
+      a_port_raw_stable :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |=> $stable(
+          raw_r
+      ) || !req_r);
+      a_port_one_job :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r && conv_r));
+`endif
+    end else begin : g_absent
+      logic unused_port;
+      assign unused_port = ^{i_sof_valid[k], i_sof_phase[k], i_seq_gnt[PORT_JOB+k]};
+      assign o_seq_req[PORT_JOB+k]  = 1'b0;
+      assign o_seq_opnd[PORT_JOB+k] = '0;
+      assign port_req[k]            = 1'b0;
+      assign port_conv[k]           = 1'b0;
+      assign port_need[k]           = 1'b0;
+      assign port_drop[k]           = 1'b0;
+      assign port_raise[k]          = 1'b0;
+      assign port_local[k]          = 1'b0;
+      assign port_valid[k]          = 1'b0;
+      assign port_range[k]          = 1'b0;
+      assign port_rx[k]             = '0;
+      assign port_loop[k]           = '0;
+      assign port_fwd[k]            = '0;
     end
   end
 
-  // Sequencer requests and operands
+  // Frame job request and operands
+  seq_opnd_t frame_opnd;
   always_comb begin
-    o_seq_req = '0;
-    o_seq_opnd = '0;
-    o_seq_req[FRAME_JOB] = frame_req_r;
-    o_seq_opnd[FRAME_JOB].a = frame_ts_r;
-    o_seq_opnd[FRAME_JOB].code = frame_code_r;
-    o_seq_opnd[FRAME_JOB].b = {{(TS_W - 32) {1'b0}}, i_delay};
-    o_seq_opnd[FRAME_JOB].c = {i_offset, {TS_FRAC_W{1'b0}}};
-    for (int k = 1; k <= LAST_PORT; k++) begin
-      // Tie off removed ports so their slots synthesize away
-      if (port_en[k]) begin
-        o_seq_req[PORT_JOB+k] = req_r[k];
-        o_seq_opnd[PORT_JOB+k].a = {{(TS_W - TS32_W) {1'b0}}, raw_r[k]};
-        o_seq_opnd[PORT_JOB+k].code = code_r[k];
-        o_seq_opnd[PORT_JOB+k].d = {i_offset, {TS_FRAC_W{1'b0}}};
-      end
-      if (loop_en[k]) begin
-        o_seq_opnd[PORT_JOB+k].b = {{(TS_W - TS32_W) {1'b0}}, meas_t0_r};
-        o_seq_opnd[PORT_JOB+k].c = {{(TS_W - 32) {1'b0}}, fwd_r[k]};
-        o_seq_opnd[PORT_JOB+k].mode = 2'b01;
-      end
-    end
+    frame_opnd = '0;
+    frame_opnd.a = frame_ts_r;
+    frame_opnd.code = frame_code_r;
+    frame_opnd.b = {{(TS_W - 32) {1'b0}}, i_delay};
+    frame_opnd.c = {i_offset, {TS_FRAC_W{1'b0}}};
   end
+  assign o_seq_req[FRAME_JOB]  = frame_req_r;
+  assign o_seq_opnd[FRAME_JOB] = frame_opnd;
 
   // Register read data
   logic [31:0] arm_word;
@@ -445,9 +499,9 @@ module odc_port_latch
     status_word[ST_INVALID] = st_invalid_r;
     status_word[ST_OVERRUN] = st_overrun_r;
     status_word[ST_ARM_LOST] = st_arm_lost_r;
-    status_word[ST_VALID+:MAX_PORTS] = st_valid_r;
-    for (int k = 1; k <= LAST_PORT; k++) status_word[ST_RANGE+k] = st_range_r[k];
-    frac_word = {rx_r[3][7:0], rx_r[2][7:0], rx_r[1][7:0], rx0_r[7:0]};
+    status_word[ST_VALID+:MAX_PORTS] = {port_valid, st_valid0_r};
+    status_word[ST_RANGE+1+:LAST_PORT] = port_range;
+    frac_word = {port_rx[3][7:0], port_rx[2][7:0], port_rx[1][7:0], rx0_r[7:0]};
   end
 
   always_comb begin
@@ -463,27 +517,27 @@ module odc_port_latch
       end
       GROUP_RX12: begin
         o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {rx_r[2][TS32_W-1:TS_FRAC_W], rx_r[1][TS32_W-1:TS_FRAC_W]};
+        o_reg_rsp.rdata = {port_rx[2][TS32_W-1:TS_FRAC_W], port_rx[1][TS32_W-1:TS_FRAC_W]};
       end
       GROUP_RX3: begin
         o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {frac_word, rx_r[3][TS32_W-1:TS_FRAC_W]};
+        o_reg_rsp.rdata = {frac_word, port_rx[3][TS32_W-1:TS_FRAC_W]};
       end
       GROUP_LOOP12: begin
         o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {loop_r[2], loop_r[1]};
+        o_reg_rsp.rdata = {port_loop[2], port_loop[1]};
       end
       GROUP_LOOP3: begin
         o_reg_rsp.hit   = !i_reg_req.addr[2];
-        o_reg_rsp.rdata = {32'b0, loop_r[3]};
+        o_reg_rsp.rdata = {32'b0, port_loop[3]};
       end
       GROUP_FWD12: begin
         o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {fwd_r[2], fwd_r[1]};
+        o_reg_rsp.rdata = {port_fwd[2], port_fwd[1]};
       end
       GROUP_FWD3: begin
         o_reg_rsp.hit   = !i_reg_req.addr[2];
-        o_reg_rsp.rdata = {32'b0, fwd_r[3]};
+        o_reg_rsp.rdata = {32'b0, port_fwd[3]};
       end
       default: o_reg_rsp = '0;
     endcase
@@ -492,7 +546,7 @@ module odc_port_latch
   assign o_irq_rx_done = irq_done_r;
 
 `ifndef SYNTHESIS
-  // One job per source, held until its grant
+  // One frame job at a time, operands held until the grant
   a_frame_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_seq_req[FRAME_JOB] && !i_seq_gnt[FRAME_JOB] |=> o_seq_req[FRAME_JOB]);
@@ -509,28 +563,11 @@ module odc_port_latch
   a_frame_no_req_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_req[FRAME_JOB] |-> frame_busy_r);
 
-  // Port-0 starts of frame keep their spacing, unless a test breaks it on purpose
-`ifndef ODC_SPACING_ERRORS
+  // Port-0 starts of frame keep the byte-interface spacing. Tests that break it
+  // on purpose switch this one assertion off.
   a_sof0_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sof_valid[0] |=> !i_sof_valid[0] [* (2 * SEQ_BUDGET - 1)]);
-`endif
-
-  // Port slots are never granted twice
-  for (genvar g = 1; g <= LAST_PORT; g++) begin : g_port_checks
-    a_port_req_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_r[g] && !i_seq_gnt[PORT_JOB+g] |=> req_r[g]);
-    a_port_raw_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[g] |=> $stable(
-        raw_r[g]
-    ) || !req_r[g]);
-    a_port_one_job :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r[g] && conv_r[g]));
-    a_port_removed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !port_en[g] |-> !req_r[g] && !conv_r[g] && !held_r[g]);
-  end
 
   // Completion pulses once per measurement
   a_done_once :

@@ -515,8 +515,9 @@ module tb_port_latch
     check(irq_count == irq_before + 1, "one pulse for the arm at the start of frame");
 
 `ifdef ODC_SPACING_ERRORS
-    // Port-0 start of frame while the frame is converted
+    // Port-0 start of frame while the frame is converted, with the spacing assertion off
     $display("test: port-0 start of frame during the frame conversion");
+    $assertoff(0, dut.a_sof0_spacing);
     reg_write(REG_RX_STATUS, 32'hF, 1'b0);
     grant_hold = 1;
     set_returns(50, 70, 90);
@@ -557,6 +558,7 @@ module tb_port_latch
       check(data[3] == 1'b1, "ARM_LOST after an arm during the previous conversion");
       check(data[0] == 1'b1 && data[9] == 1'b1, "the earlier measurement completes with port 1");
     end
+    $asserton(0, dut.a_sof0_spacing);
 `endif
 
     // Random frames against the model
