@@ -473,6 +473,9 @@ module tb_port_latch
       reg_read(REG_RX_STATUS, data, hit);
       check(data[2] == 1'b1, "OVERRUN after a capture into a busy slot");
       check(data[0] == 1'b1, "measurement with a busy slot completes");
+      reg_write(REG_RX_STATUS, 32'h4, 1'b0);
+      reg_read(REG_RX_STATUS, data, hit);
+      check(data[3:0] == 4'b0001, $sformatf("writing one clears OVERRUN alone, RX_STATUS %b", data[3:0]));
     end
 
     // Host arm while a measurement waits for a silent port
