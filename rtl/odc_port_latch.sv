@@ -569,6 +569,13 @@ module odc_port_latch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sof_valid[0] |=> !i_sof_valid[0] [* (2 * SEQ_BUDGET - 1)]);
 
+  // Port jobs read t0 after their grant, so it holds while one is open
+  if (LOOP_BUILT) begin : g_t0_checks
+    a_meas_t0_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |port_req || |(port_conv & ~port_local) |=> $stable(meas_t0));
+  end
+
   // Completion pulses once per measurement
   a_done_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_rx_done |=> !o_irq_rx_done);

@@ -451,10 +451,12 @@ module tb_port_latch
     check(irq_count == irq_before + 1, "double arm gives one pulse");
 
     // Port capture while its conversion waits for the grant
+    // Port 2 is converted first, so the round robin serves the next frame job
+    // before the held port-1 job, and t0 of the next frame arrives before it.
     $display("test: port slot busy");
     if (NUM_PORTS > 1) begin
       reg_write(REG_RX_STATUS, 32'hF, 1'b0);
-      set_returns(200, 100000, 100000);
+      set_returns(200, 100, 100000);
       fork
         run_frame(300, 1, 60);
         begin
@@ -462,6 +464,7 @@ module tb_port_latch
           grant_hold = 1;
         end
       join
+      measured = cur;
       set_returns(5, 100000, 100000);
       fork
         run_frame(300, 0, 0);
@@ -470,6 +473,7 @@ module tb_port_latch
           grant_hold = 0;
         end
       join
+      check_meas(measured, "busy-slot");
       reg_read(REG_RX_STATUS, data, hit);
       check(data[2] == 1'b1, "OVERRUN after a capture into a busy slot");
       check(data[0] == 1'b1, "measurement with a busy slot completes");
