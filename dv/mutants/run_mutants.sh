@@ -3,6 +3,8 @@
 #
 # Table columns (tab separated): id file line class old new tests joined waiver
 # tests is a comma-separated list of catching tests, run in order until one fails.
+# A waiver of the form proof:FILE names an eqy configuration instead. It runs in the mutant's tree, where
+# rtl/ and dv/ hold the mutant and orig/ the unchanged sources, and only its exit status 0 passes.
 # Each joined mutant is applied to a copy of the tree and run against its test. A mutant is killed when the
 # test fails at run time (a failed check, an assertion or the cycle watchdog). A mutant that does not build,
 # or whose line no longer holds the old text, fails the run: its row must leave the table.
@@ -32,6 +34,22 @@ run_mutant() {
   fi
   NEW="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$tree/$file" > "$tree/mutant.sv"
   mv "$tree/mutant.sv" "$tree/$file"
+
+  # Prove an equivalent mutant against the unchanged sources
+  if [[ $waiver == proof:* ]]; then
+    local proof=${waiver#proof:}
+    if [ ! -f "$tree/$proof" ]; then
+      echo "NOPROOF  $id proof file $proof is missing"
+      return
+    fi
+    mkdir -p "$tree/orig" && cp -r "$root/rtl" "$root/dv" "$tree/orig/"
+    if (cd "$tree" && timeout "${PROOF_TIMEOUT:-900}" eqy -f "$proof" > proof.log 2>&1); then
+      echo "PROVED   $id $file:$line equivalent by $proof"
+    else
+      echo "UNPROVED $id $file:$line by $proof (see proof.log)"
+    fi
+    return
+  fi
 
   # Run the catching tests in order until one fails; each must be in the test list and build
   local name entry flist top killer=""
@@ -78,7 +96,8 @@ grep -vE '^\s*(#|$)' "$table" | awk -F '\t' '$8 == "yes"' \
 
 killed=$(grep -c '^KILLED' "$build_dir/summary.txt")
 waived=$(grep -c '^WAIVED' "$build_dir/summary.txt")
-bad=$(grep -cvE '^(KILLED|WAIVED|Running)' "$build_dir/summary.txt")
-echo "$killed killed, $waived waived, $bad survived or broken"
-echo "$((killed + waived)) passed, $bad failed"
-[ "$bad" -eq 0 ] && [ $((killed + waived)) -gt 0 ]
+proved=$(grep -c '^PROVED' "$build_dir/summary.txt")
+bad=$(grep -cvE '^(KILLED|WAIVED|PROVED|Running)' "$build_dir/summary.txt")
+echo "$killed killed, $proved proved equivalent, $waived waived, $bad survived, unproved or broken"
+echo "$((killed + proved + waived)) passed, $bad failed"
+[ "$bad" -eq 0 ] && [ $((killed + proved + waived)) -gt 0 ]
