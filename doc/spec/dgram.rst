@@ -88,13 +88,18 @@ A positive difference means that this node is ahead of the reference. If
 ``TIME_DIFF`` as signed ``{ns[23:0], frac[7:0]}``. Otherwise ``TIME_DIFF``
 saturates to 0x8000_0000 or 0x7FFF_FFFF and the sticky bit RANGE is set.
 
-The result arrives in the clock after the sequencer delivers ``JOB_TDIFF``
-``sel0``. In that clock every new ``TIME_DIFF`` raises ``o_irq_tdiff`` for one
-clock, and ``TIME_DIFF`` takes the new value at its end. When
-``CTRL.reference`` is 0 in the clock the result arrives, ``o_tdiff_valid`` is
-high in that same clock as ``o_irq_tdiff`` with ``o_tdiff`` equal to the new
-``TIME_DIFF``, and the servo uses it, saturated values included. A reference node
-updates ``TIME_DIFF`` for status and never raises ``o_tdiff_valid``.
+The difference reaches the servo at a fixed clock. For a good frame end
+sampled at edge F the engine requests ``JOB_TDIFF`` in clock F + 1, holds the
+result when it comes, and delivers it in clock F + 43 (``SEQ_BUDGET`` + 1),
+whatever the sequencer's schedule. The 42-clock bound of the sequencer always
+has the result in by then when the byte interface keeps its spacing. In the
+delivery clock every new ``TIME_DIFF`` raises ``o_irq_tdiff`` for one clock,
+and ``TIME_DIFF`` takes the new value at its end, so a read on the register
+path sees it from clock F + 44. When ``CTRL.reference`` is 0 in the delivery
+clock, ``o_tdiff_valid`` is high in that same clock as ``o_irq_tdiff`` with
+``o_tdiff`` equal to the new ``TIME_DIFF``, and the servo uses it, saturated
+values included. A reference node updates ``TIME_DIFF`` for status and never
+raises ``o_tdiff_valid``. RANGE is set in the delivery clock too.
 
 A difference is dropped, without writing ``TIME_DIFF``, in these cases:
 
@@ -107,13 +112,27 @@ A difference is dropped, without writing ``TIME_DIFF``, in these cases:
      - BAD_FRAME
    * - The frame is aborted by a port-0 start of frame
      - ABORT
-   * - A step strobe in any clock from the frame's port-0 start of frame to the
-       clock in which the result arrives
+   * - A step strobe in any clock from the frame's port-0 start of frame to
+       the delivery clock F + 43, both included
      - STALE
    * - The frame has no compensated time at its end
      - NOT_READY
-   * - The previous difference is still being computed
+   * - The previous difference is not yet delivered (its delivery clock is
+       F or later)
      - SPACING
+   * - A port-0 start of frame sampled at an edge from F + 1 to F + 41, which
+       breaks the spacing after the frame end
+     - SPACING
+   * - The result has not arrived by clock F + 42, which only a broken
+       spacing can cause
+     - SPACING
+
+Each drop sets its bit in one clock. A bad end, a step strobe from the port-0
+start of frame to the frame end, a missing compensated time and an undelivered
+previous difference are decided at the frame end, and no ``JOB_TDIFF`` is
+requested. An abort and an early start of frame set their bits in the clock of
+the start of frame. A step strobe in clocks F + 1 to F + 43 and a missing
+result set their bits in the delivery clock F + 43.
 
 Staged writes
 ~~~~~~~~~~~~~
@@ -209,14 +228,25 @@ Offset and delay
 
 ``OFFSET`` is a signed 64-bit register in ns, and ``DELAY`` is the propagation
 delay in unsigned ``{ns[23:0], frac[7:0]}``. ``o_delay`` is the ``DELAY``
-register. The offset in force, ``o_offset``, follows ``OFFSET`` through the
-sequencer. Whenever ``OFFSET`` differs from the offset in force and no offset
-job is pending, the engine requests ``JOB_OFS`` with ``a = {OFFSET, 0x00}`` and
-``b = {offset in force, 0x00}``. At the grant the offset in force takes the value
-sent, and the time base steps system time by the result. Further writes during
-the job are collected by the next request, so back-to-back commits merge and the
-sum of all steps equals the last ``OFFSET`` minus the first offset in force.
-Writing the value in force again requests nothing.
+register, and the offset in force, ``o_offset``, is the ``OFFSET`` register.
+The frame and port jobs read both when they are granted.
+
+Every write of ``OFFSET`` on the register path steps the system time by the
+new value minus the old one (section `Time base`_). A write on the path in
+clock c changes ``OFFSET`` and the offset in force at the end of clock c, and
+the time and the step strobe show the step in clock c + 3. A datagram commit
+of a good frame end sampled at edge F is on the path in clock F + 2, or F + 3
+after a ``DELAY`` commit, and one clock later still when a byte of the frame
+end took the path first (`Register path accesses`_). Host writes and commits
+that follow each other on the path step one by one, each three clocks after
+its own write, and nothing is merged or queued. A write that leaves
+``OFFSET`` unchanged steps by zero, so it raises no step strobe.
+
+The new offset is in force from clock c + 1 and the new time from clock
+c + 3. A frame or port job granted in clock c + 1 or c + 2 takes the new offset
+with a capture of the old time, but its last result comes after the step
+strobe, so the measurement that holds it is flagged invalid (section `Port
+receive latches`_, subsection Steps during a measurement).
 
 Byte-interface spacing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -230,7 +260,9 @@ the sticky bit SPACING when one of these happens:
 * A port-0 start of frame before the previous frame's ``JOB_FRAME`` is complete.
   That frame then has no compensated time.
 * A reference write complete at a frame end while the previous difference is
-  still being computed.
+  not yet delivered.
+* A difference whose result has not arrived by clock F + 42 after its frame
+  end F.
 
 The bytes and events are processed as usual apart from the listed drops.
 
@@ -324,12 +356,10 @@ Requests that meet
    * - A datagram commit and an APB write of ``OFFSET`` or ``DELAY`` that
        compete for the register path in one clock
      - The register path takes the datagram access first and the APB write
-       later, so the APB value stays. Offset steps merge as described. Section
-       `Datagram commits and host writes`_ gives the outcome for every host
-       setup edge around the frame end
-   * - A host offset write while an offset job runs
-     - The job finishes with the value it took. The next job steps by the
-       new value minus the value taken
+       later, so the APB value stays. Each of the two writes steps the time
+       by its own change of ``OFFSET``, three clocks after it is on the path.
+       Section `Datagram commits and host writes`_ gives the outcome for every
+       host setup edge around the frame end
    * - A datagram that reads and writes system time
      - The read returns the compensated time and the write is a reference write
        of the same frame. A reference node that does this updates
@@ -338,11 +368,12 @@ Requests that meet
      - The read returns the register before the datagram. The write commits at
        the good frame end
    * - A frame that writes ``OFFSET`` and makes a reference write
-     - The difference is computed before the frame's own offset step lands,
-       so it is written to ``TIME_DIFF`` and used, and STALE is not set. The
-       engine requests ``JOB_TDIFF`` at the frame end, before the commit
-       changes ``OFFSET``, and the round-robin order serves it ahead of
-       ``JOB_OFS``. The offset step then lands as usual
+     - The frame's own offset step lands in clock F + 5 or later, before the
+       delivery clock F + 43, so a step other than zero drops the difference
+       with STALE in clock F + 43. The difference was taken against the time
+       before the step and would steer the servo the wrong way. A commit that
+       leaves ``OFFSET`` unchanged raises no strobe, and the difference is
+       delivered
    * - A port-0 start of frame before the frame end (abort)
      - Staged writes and the difference are discarded, ABORT is set, the new
        frame opens
@@ -357,5 +388,6 @@ Reset clears the registers, the frame context, the snapshot and the read
 pipeline. A strobe sampled four edges before the first edge that samples
 ``i_rst_n`` low still returns its byte in the first clock of reset, and no
 later strobe taken before or during reset returns one.
-The offset in force returns to zero with ``OFFSET``, so reset requests no
-offset step.
+``OFFSET`` returns to zero, and a reset drops an offset step that has not
+landed, as it drops every request of the time base. A difference that waits
+for its delivery clock is dropped without setting a status bit.

@@ -8,7 +8,7 @@ bits change at one clock edge, so no reader ever sees a value that is half old
 and half new. You read the time through ``SYSTIME_LO``, ``SYSTIME_HI`` and
 ``SYSTIME_FRAC`` (section `Host interface`_), and you change it in three ways:
 a load of an absolute time, a host step by a signed amount, and an offset
-step, which the time-datagram engine requests when ``OFFSET`` changes.
+step, which every write of ``OFFSET`` requests.
 
 In this section T(k) is the system time in clock k, which is time(E) for the
 edge E that ends clock k (section `Time of a clock edge`_). Arithmetic on the
@@ -42,11 +42,17 @@ write with at least one byte strobe set. A byte that was not written in the
 pair of writes counts as zero, and a high-word write with every strobe low
 requests nothing.
 
+An offset step is requested by every write of ``OFFSET`` on the register
+path, from the host or from a datagram commit (section `Time-datagram
+engine`_). Its amount D is the value of ``OFFSET`` after the write minus the
+value before it, modulo 2^64, so only the written bytes count and a write that
+leaves ``OFFSET`` as it was steps by zero. The time base forms D itself from
+the write data and the old value, and the sequencer takes no part in it.
+
 A request reaches the time base in clock c, which is the clock in which the
 write is on the register path (for an APB write without wait states, the
-first clock of its access phase) or the clock in which the sequencer delivers
-the ``JOB_OFS`` result. It lands at the edge that ends clock c+2, and the time
-in clock c+3 is the first to show it.
+first clock of its access phase). It lands at the edge that ends clock c+2,
+and the time in clock c+3 is the first to show it.
 
 .. list-table::
    :header-rows: 1
@@ -61,10 +67,12 @@ in clock c+3 is the first to show it.
    * - Offset step by D (signed)
      - T(c+3) = T(c+2) + increment + D ns
 
-The increment is the one of clock c+2 from `Increment and trim`_. The offset
-step D is the new ``OFFSET`` minus the offset in force, as the sequencer
-computes it (section `Time-datagram engine`_), so writing the offset in force
-again steps by zero.
+The increment is the one of clock c+2 from `Increment and trim`_. For a
+datagram commit of ``OFFSET`` the clock c follows from the frame end as the
+table of `Register path accesses`_ gives. With no other access in its way, the
+commit of a good frame end sampled at edge F is on the path in clock F + 2,
+or F + 3 when the frame also wrote ``DELAY``, so the time first shows the step
+in clock F + 5 or F + 6.
 
 A load always lands, including a load of zero. A step of zero, from the host
 or from the offset, is dropped. The time then advances by the increment alone,
@@ -74,26 +82,14 @@ touched.
 Colliding requests
 ~~~~~~~~~~~~~~~~~~
 
-The time base has no queue and never waits. Every request lands exactly three
-clocks after it arrives, whatever else is in flight, so requests of different
-clocks land in the order in which they arrived, at most one landing per clock.
-Only a host request and an offset step that arrive in the same clock land at
-the same edge. They land together, host first:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Requests in clock c
-     - Time in clock c+3
-   * - Load of L and offset step by D
-     - T(c+3) = (L + D) ns with a fraction of zero
-   * - Host step by H and offset step by D
-     - T(c+3) = T(c+2) + increment + (H + D) ns
-
-A pair lands, and raises one step strobe, when either of its parts is a load or
-a step other than zero, even if the two steps cancel. A pair of zero steps is
-dropped.
+The time base has no queue and never waits. All three requests come from
+writes on the register path, which carries at most one access per clock, so
+at most one request arrives in any clock. Every request lands exactly three
+clocks after it arrives, whatever else is in flight, so requests land in the
+order in which they arrived, each at its own edge and with its own step
+strobe. Writes of ``OFFSET`` in consecutive clocks therefore step in
+consecutive clocks, and the sum of their steps is the last value of
+``OFFSET`` minus the value before the first write.
 
 Step strobe
 ~~~~~~~~~~~
