@@ -8,7 +8,7 @@ module odc_timebase
     input  reg_req_t                 i_reg_req,
     output reg_rsp_t                 o_reg_rsp,
     input  logic signed [TRIM_W-1:0] i_trim,
-    input  seq_res_t                 i_seq_res,
+    input  logic        [  NS_W-1:0] i_offset,
     output systime_t                 o_time,
     output logic                     o_step
 );
@@ -19,37 +19,35 @@ module odc_timebase
   // Register decode
   logic                     load_group;
   logic                     step_group;
+  logic                     offset_group;
   logic                     trim_word;
   logic                     host_commit;
   logic                     host_load;
   logic                     host_step;
-  logic        [  NS_W-1:0] host_value;
-  logic                     offset_step;
-  logic        [  NS_W-1:0] offset_value;
+  logic                     offset_write;
+  logic        [  NS_W-1:0] write_value;
+  logic        [  NS_W-1:0] offset_old;
 
   // Staged addend
-  logic                     host_request;
-  logic        [WORD_W-1:0] lo_with_offset;
-  logic                     lo_with_offset_carry;
-  logic        [WORD_W-1:0] lo_without_offset;
-  logic                     lo_without_offset_carry;
-  logic        [WORD_W-1:0] lo_offset_only;
-  logic                     lo_offset_only_carry;
-  logic        [WORD_W-1:0] hi_with_offset;
-  logic                     addend_carry_in;
+  logic        [WORD_W-1:0] lo_host;
+  logic                     lo_host_carry;
+  logic        [WORD_W-1:0] lo_offset;
+  logic        [       1:0] lo_offset_carry;
+  logic        [WORD_W-1:0] hi_offset;
   logic        [WORD_W-1:0] addend_lo;
-  logic                     addend_lo_carry;
+  logic        [       1:0] addend_lo_carry;
   logic        [WORD_W-1:0] addend_hi;
   logic                     request_valid;
   logic                     stage_valid_r;
   logic                     stage_load_r;
   logic        [  NS_W-1:0] stage_addend_r;
-  logic                     stage_carry_r;
+  logic        [       1:0] stage_carry_r;
 
   // Landing candidates
   logic        [WORD_W-1:0] cand_base;
   logic        [WORD_W-1:0] cand_sum;
   logic        [WORD_W-1:0] cand_sum_inc;
+  logic        [       1:0] cand_carry_inc;
   logic                     cand_carry;
   logic                     land_r;
   logic                     land_load_r;
@@ -86,6 +84,7 @@ module odc_timebase
   // Decode register groups
   assign load_group = (i_reg_req.addr[11:3] == REG_LOAD_LO[11:3]);
   assign step_group = (i_reg_req.addr[11:3] == REG_STEP_LO[11:3]);
+  assign offset_group = (i_reg_req.addr[11:3] == REG_OFFSET_LO[11:3]);
   assign trim_word = (i_reg_req.addr == REG_TRIM[11:2]);
 
   // Answer register reads
@@ -98,37 +97,37 @@ module odc_timebase
   assign host_commit = i_reg_req.wr & (|i_reg_req.wstrb[7:4]);
   assign host_load = host_commit & load_group;
   assign host_step = host_commit & step_group;
-  assign host_value = i_reg_req.wdata;
+  assign write_value = i_reg_req.wdata;
 
-  // Offset step result
-  assign offset_step = i_seq_res.valid & i_seq_res.last & (i_seq_res.job == JOB_OFS);
-  assign offset_value = i_seq_res.value[TS_W-1:TS_FRAC_W];
+  // Every OFFSET write steps by the written bytes minus the bytes they replace
+  assign offset_write = i_reg_req.wr & offset_group;
+  always_comb begin
+    for (int b = 0; b < NS_W / 8; b++) begin
+      offset_old[8*b+:8] = i_reg_req.wstrb[b] ? i_offset[8*b+:8] : 8'h00;
+    end
+  end
 
   // Drop steps of zero, a load always lands
-  assign request_valid = host_load | (host_step & (|host_value)) | (offset_step & (|offset_value));
+  assign request_valid = host_load | (host_step & (|write_value))
+      | (offset_write & (|(write_value ^ offset_old)));
 
-  // Form addend S = host value + offset step (+ 1 ns unless a load)
-  // The host value and the offset result are added unqualified, and the
-  // decoded requests pick a sum afterwards, so that neither the address decode
-  // nor the late sequencer strobe sits in front of a carry chain. LOAD and STEP
-  // differ only in address bit 3, which is therefore the carry into a host sum.
-  assign host_request = host_load | host_step;
-  assign addend_carry_in = i_reg_req.addr[3] ~^ REG_STEP_LO[3];
-  assign {lo_with_offset_carry, lo_with_offset} = {1'b0, host_value[WORD_W-1:0]}
-      + {1'b0, offset_value[WORD_W-1:0]} + {{WORD_W{1'b0}}, addend_carry_in};
-  assign {lo_without_offset_carry, lo_without_offset} = {1'b0, host_value[WORD_W-1:0]}
-      + {{WORD_W{1'b0}}, addend_carry_in};
-  assign {lo_offset_only_carry, lo_offset_only} = {1'b0, offset_value[WORD_W-1:0]}
-      + {{WORD_W{1'b0}}, 1'b1};
-  assign hi_with_offset = host_value[NS_W-1:WORD_W] + offset_value[NS_W-1:WORD_W];
+  // Form addend S = step + 1 ns, or the loaded value
+  // The path carries one access per clock, so a host request and an offset
+  // write never meet here. Both sums are formed unqualified and the decode
+  // picks one, to keep the address decode out of the carry chains. LOAD and
+  // STEP differ only in address bit 3, which is therefore the carry into the
+  // host sum. The offset sum new - old + 1 is new + ~old + 2, whose low word
+  // can carry 2 into the upper word.
+  assign {lo_host_carry, lo_host} = {1'b0, write_value[WORD_W-1:0]}
+      + {{WORD_W{1'b0}}, i_reg_req.addr[3] ~^ REG_STEP_LO[3]};
+  assign {lo_offset_carry, lo_offset} = {2'b00, write_value[WORD_W-1:0]}
+      + {2'b00, ~offset_old[WORD_W-1:0]} + 34'd2;
+  assign hi_offset = write_value[NS_W-1:WORD_W] + ~offset_old[NS_W-1:WORD_W];
 
-  // Pick the sum of the requests
-  assign {addend_lo_carry, addend_lo} = host_request
-      ? (offset_step ? {lo_with_offset_carry, lo_with_offset}
-                     : {lo_without_offset_carry, lo_without_offset})
-      : {lo_offset_only_carry, lo_offset_only};
-  assign addend_hi = host_request ? (offset_step ? hi_with_offset : host_value[NS_W-1:WORD_W])
-      : offset_value[NS_W-1:WORD_W];
+  // Pick the sum of the request
+  assign addend_lo = offset_group ? lo_offset : lo_host;
+  assign addend_lo_carry = offset_group ? lo_offset_carry : {1'b0, lo_host_carry};
+  assign addend_hi = offset_group ? hi_offset : write_value[NS_W-1:WORD_W];
 
   // Stage the addend
   always_ff @(posedge i_clk) begin
@@ -167,9 +166,9 @@ module odc_timebase
   // addend's carry enters here, a load starts from zero, and the carry of this
   // tick moves the candidate up by one.
   assign cand_base = stage_load_r ? '0 : hi_base;
-  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + {31'b0, stage_carry_r};
-  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W]
-      + {30'b0, stage_carry_r, ~stage_carry_r};
+  assign cand_carry_inc = stage_carry_r + 2'd1;
+  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + {30'b0, stage_carry_r};
+  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W] + {30'b0, cand_carry_inc};
   assign cand_carry = lo_carry & ~stage_load_r;
 
   assign land_hi_nxt = cand_carry ? cand_sum_inc : cand_sum;
@@ -220,13 +219,10 @@ module odc_timebase
 
   assign applied_trim = $signed(inc_frac_r - NOMINAL_FRAC);
 
-  // Reads have no side effect, a write commits on its high strobes and an
-  // offset result carries no flags, so these input bits are left unused
+  // Reads have no side effect and every writer is treated alike
   logic unused_inputs;
 
-  assign unused_inputs = ^{
-    i_reg_req.rd, i_reg_req.dg, i_reg_req.wstrb[3:0], i_seq_res.sel, i_seq_res.flag
-  };
+  assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg};
 
   assign o_time.ns = {ns_hi_r, ns_lo_r};
   assign o_time.frac = frac_r;

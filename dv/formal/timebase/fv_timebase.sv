@@ -7,7 +7,7 @@ module fv_timebase
     input logic                     i_rst_n,
     input reg_req_t                 i_reg_req,
     input logic signed [TRIM_W-1:0] i_trim,
-    input seq_res_t                 i_seq_res
+    input logic        [  NS_W-1:0] i_offset
 );
 
   localparam int TIME_W = NS_W + FRAC_W;
@@ -36,6 +36,7 @@ module fv_timebase
   logic     [TIME_W-1:0] ref_host_time;
   logic                  ref_step_r;
   logic     [  NS_W-1:0] bytes_written;
+  logic     [  NS_W-1:0] offset_new;
 
   odc_timebase u_dut (
       .i_clk    (i_clk),
@@ -43,7 +44,7 @@ module fv_timebase
       .i_reg_req(i_reg_req),
       .o_reg_rsp(reg_rsp),
       .i_trim   (i_trim),
-      .i_seq_res(i_seq_res),
+      .i_offset (i_offset),
       .o_time   (time_out),
       .o_step   (step_out)
   );
@@ -80,14 +81,15 @@ module fv_timebase
   always_comb begin
     for (int i = 0; i < NS_W / 8; i++) begin
       bytes_written[8*i+:8] = i_reg_req.wstrb[i] ? i_reg_req.wdata[8*i+:8] : 8'h00;
+      offset_new[8*i+:8] = i_reg_req.wstrb[i] ? i_reg_req.wdata[8*i+:8] : i_offset[8*i+:8];
     end
     request.load = i_reg_req.wr && (i_reg_req.wstrb[7:4] != 4'h0)
         && ({i_reg_req.addr[11:3], 3'b000} == REG_LOAD_LO);
     request.step = i_reg_req.wr && (i_reg_req.wstrb[7:4] != 4'h0)
         && ({i_reg_req.addr[11:3], 3'b000} == REG_STEP_LO);
-    request.offset = i_seq_res.valid && i_seq_res.last && (i_seq_res.job == JOB_OFS);
+    request.offset = i_reg_req.wr && ({i_reg_req.addr[11:3], 3'b000} == REG_OFFSET_LO);
     request.host_value = bytes_written;
-    request.offset_value = i_seq_res.value[TS_W-1:8];
+    request.offset_value = offset_new - i_offset;
   end
 
   // Reference counter: land two clocks after staging, host first
@@ -139,7 +141,7 @@ module fv_timebase
       assert (u_dut.stage_valid_r == lands(staged_r));
       assert (u_dut.stage_load_r == staged_r.load);
       if (u_dut.stage_valid_r) begin
-        assert ({u_dut.stage_addend_r[63:32] + {31'b0, u_dut.stage_carry_r},
+        assert ({u_dut.stage_addend_r[63:32] + {30'b0, u_dut.stage_carry_r},
                  u_dut.stage_addend_r[31:0]} == addend_of(staged_r));
       end
       assert (u_dut.land_r == lands(landing_r));

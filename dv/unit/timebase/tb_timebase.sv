@@ -22,7 +22,7 @@ module tb_timebase;
   reg_req_t                 reg_req;
   reg_rsp_t                 reg_rsp;
   logic signed [TRIM_W-1:0] trim;
-  seq_res_t                 seq_res;
+  logic        [  NS_W-1:0] offset_reg;
   systime_t                 time_out;
   logic                     step_out;
 
@@ -58,7 +58,7 @@ module tb_timebase;
       .i_reg_req(reg_req),
       .o_reg_rsp(reg_rsp),
       .i_trim   (trim),
-      .i_seq_res(seq_res),
+      .i_offset (offset_reg),
       .o_time   (time_out),
       .o_step   (step_out)
   );
@@ -82,14 +82,27 @@ module tb_timebase;
     return value;
   endfunction
 
+  // Merge the written bytes of a write into a register value
+  function automatic logic [63:0] merged(input logic [63:0] old, input reg_req_t req);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) begin
+      value[8*i+:8] = req.wstrb[i] ? req.wdata[8*i+:8] : old[8*i+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic is_offset_write(input reg_req_t req);
+    return req.wr && ({req.addr[11:3], 3'b0} == REG_OFFSET_LO);
+  endfunction
+
   // Decode a request from the inputs of one clock
-  function automatic request_t decode(input reg_req_t req, input seq_res_t res);
+  function automatic request_t decode(input reg_req_t req, input logic [63:0] offset_old);
     request_t r;
     r.load = req.wr && (req.wstrb[7:4] != 0) && ({req.addr[11:3], 3'b0} == REG_LOAD_LO);
     r.step = req.wr && (req.wstrb[7:4] != 0) && ({req.addr[11:3], 3'b0} == REG_STEP_LO);
     r.host_value = written_bytes(req.wdata, req.wstrb);
-    r.offset = res.valid && res.last && (res.job == JOB_OFS);
-    r.offset_value = res.value[71:8];
+    r.offset = is_offset_write(req);
+    r.offset_value = merged(offset_old, req) - offset_old;
     return r;
   endfunction
 
@@ -196,7 +209,7 @@ module tb_timebase;
         prev_landing_kind = kind_of(ref_landing);
       end
 
-      incoming    = decode(reg_req, seq_res);
+      incoming    = decode(reg_req, offset_reg);
       ref_step    = lands(ref_landing);
       ref_landing = ref_staged;
       ref_staged  = incoming;
@@ -205,7 +218,13 @@ module tb_timebase;
     end
   end
 
-  // Idle inputs: reads, foreign writes and other jobs, none of which may land
+  // Keep OFFSET as its owner does, written at the end of the path clock
+  always @(posedge clk) begin
+    if (!rst_n) offset_reg <= '0;
+    else if (is_offset_write(reg_req)) offset_reg <= merged(offset_reg, reg_req);
+  end
+
+  // Idle inputs: reads and foreign writes, none of which may land
   function automatic reg_req_t idle_req();
     reg_req_t req;
     req = '0;
@@ -231,42 +250,11 @@ module tb_timebase;
           req.wstrb = 8'($urandom);
         end
       end
+      if (req.addr[11:3] == REG_OFFSET_LO[11:3]) req.wr = 1'b0;
       req.dg = 1'($urandom_range(0, 1));
       if (req.wr) req.wdata = written_bytes(req.wdata, req.wstrb);
     end
     return req;
-  endfunction
-
-  function automatic seq_res_t idle_res();
-    seq_res_t res;
-    res = '0;
-    if (idle_noise) begin
-      res.value = {8'($urandom), $urandom, $urandom};
-      res.sel   = 2'($urandom);
-      res.flag  = 2'($urandom);
-      case ($urandom_range(
-          0, 3
-      ))
-        0: begin
-          res.job   = JOB_OFS;
-          res.last  = 1'b1;
-          res.valid = 1'b0;
-        end
-        1: begin
-          res.job   = JOB_OFS;
-          res.last  = 1'b0;
-          res.valid = 1'b1;
-        end
-        2: begin
-          res.job = job_e'($urandom_range(0, NUM_JOBS - 1));
-          if (res.job == JOB_OFS) res.job = JOB_FRAME;
-          res.last  = 1'b1;
-          res.valid = 1'b1;
-        end
-        default: ;
-      endcase
-    end
-    return res;
   endfunction
 
   // Random trim within the clamp
@@ -292,7 +280,6 @@ module tb_timebase;
     repeat (count) begin
       @(negedge clk);
       reg_req = idle_req();
-      seq_res = idle_res();
     end
   endtask
 
@@ -306,12 +293,13 @@ module tb_timebase;
     reg_req.dg    = 1'($urandom_range(0, 1));
   endtask
 
+  // Write OFFSET so that it changes by delta
   task automatic offset_step(input logic [63:0] delta);
-    seq_res       = '0;
-    seq_res.valid = 1'b1;
-    seq_res.job   = JOB_OFS;
-    seq_res.last  = 1'b1;
-    seq_res.value = {delta, 8'h00};
+    host_write(REG_OFFSET_LO, offset_reg + delta);
+  endtask
+
+  task automatic offset_write(input logic [63:0] value, input logic [7:0] wstrb);
+    host_write(REG_OFFSET_LO, value, wstrb);
   endtask
 
   task automatic load(input logic [63:0] value);
@@ -445,7 +433,12 @@ module tb_timebase;
     next_clock(1);
     host_write(REG_STEP_LO, 64'h0000_0000_0000_0000, 8'h00);
     next_clock(1);
+    offset_write(offset_reg, 8'h5A);
+    next_clock(1);
+    offset_write(64'h0, 8'h00);
+    next_clock(1);
     host_step(64'h0);
+    next_clock(1);
     offset_step(64'h0);
     for (int i = 0; i < 10; i++) begin
       next_clock(1);
@@ -463,25 +456,22 @@ module tb_timebase;
     end_test();
   endtask
 
-  // Host and offset requests in one clock and in adjacent clocks
+  // Host and offset requests in adjacent clocks, partial OFFSET writes
   task automatic test_collisions();
     begin_test("collisions");
     load(64'h0000_0003_FFFF_FFF0);
     next_clock(4);
     host_step(64'd100);
+    next_clock(1);
     offset_step(-64'd40);
     next_clock(8);
     load(64'h0000_0010_FFFF_FFFD);
+    next_clock(1);
     offset_step(64'd7);
     next_clock(8);
-    host_step(64'd0);
-    offset_step(64'd3);
-    next_clock(8);
-    host_step(64'd5);
-    offset_step(64'd0);
-    next_clock(8);
-    host_step(64'd12345);
-    offset_step(-64'd12345);
+    offset_step(64'd12345);
+    next_clock(1);
+    host_step(-64'd12345);
     next_clock(8);
     for (int gap = 0; gap < 4; gap++) begin
       load(64'h0000_0020_FFFF_FFF8);
@@ -494,6 +484,7 @@ module tb_timebase;
       next_clock(1);
       next_clock(gap);
       load(64'h0000_0030_FFFF_FFFE);
+      next_clock(1);
       offset_step(TWO_POW_32);
       next_clock(1);
       host_step(64'd2);
@@ -501,9 +492,28 @@ module tb_timebase;
       offset_step(-TWO_POW_32);
       next_clock(10);
     end
+
+    // Byte writes of OFFSET step by the bytes they change, back to back
+    offset_write(64'h8000_0000_0000_0000, 8'hFF);
+    next_clock(1);
+    offset_write(64'h0000_0000_FFFF_FFFF, 8'h0F);
+    next_clock(1);
+    offset_write(64'hFFFF_FFFF_0000_0000, 8'hF0);
+    next_clock(1);
+    offset_write(64'h0000_0000_0000_0000, 8'h0F);
+    next_clock(1);
+    offset_write(64'h0000_0000_0000_0000, 8'hF0);
+    next_clock(1);
     for (int i = 0; i < 40; i++) begin
-      if (i % 3 != 2) host_step(64'($signed($urandom_range(0, 20)) - 10));
-      if (i % 2 == 0) offset_step(64'($signed($urandom_range(0, 20)) - 10));
+      offset_write({$urandom, $urandom}, 8'($urandom));
+      next_clock(1);
+    end
+    for (int i = 0; i < 40; i++) begin
+      case (i % 3)
+        0: host_step(64'($signed($urandom_range(0, 20)) - 10));
+        1: offset_step(64'($signed($urandom_range(0, 20)) - 10));
+        default: ;
+      endcase
       next_clock(1);
     end
     end_test();
@@ -533,6 +543,7 @@ module tb_timebase;
     random_trim = 1'b1;
     for (int at = 0; at < 4; at++) begin
       host_step(64'd1000);
+      next_clock(1);
       offset_step(64'd77);
       next_clock(1);
       next_clock(at);
@@ -571,10 +582,7 @@ module tb_timebase;
         3: host_step(64'($signed($urandom_range(0, 8)) - 4));
         4: offset_step({$urandom, $urandom});
         5: offset_step(64'($signed($urandom_range(0, 8)) - 4));
-        6: begin
-          host_step(64'($signed($urandom_range(0, 8)) - 4));
-          offset_step({$urandom, $urandom});
-        end
+        6: offset_write({$urandom, $urandom}, 8'($urandom));
         7: begin
           value = {$urandom, $urandom};
           host_write(($urandom_range(0, 1) == 0) ? REG_LOAD_LO : REG_STEP_LO, value, 8'($urandom));
@@ -614,7 +622,6 @@ module tb_timebase;
     end
     trim = '0;
     reg_req = '0;
-    seq_res = '0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     checking = 1'b1;
