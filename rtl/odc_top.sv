@@ -107,10 +107,16 @@ module odc_top
       .i_reg_req(reg_req),
       .o_reg_rsp(reg_rsp[SLV_TIMEBASE]),
       .i_trim   (trim),
-      .i_seq_res(seq_res),
+      .i_offset (offset),
       .o_time   (sys_time),
       .o_step   (time_step)
   );
+
+  // Offset steps are formed in the time base, so the offset job has no source
+  logic unused_ofs_gnt;
+  assign seq_req[JOB_OFS]  = 1'b0;
+  assign seq_opnd[JOB_OFS] = '0;
+  assign unused_ofs_gnt    = seq_gnt[JOB_OFS];
 
   // Arithmetic sequencer
   odc_seq u_seq (
@@ -164,9 +170,9 @@ module odc_top
       .o_reg_rsp     (reg_rsp[SLV_DGRAM]),
       .o_dg_req      (dg_reg_req),
       .i_dg_rdata    (dg_reg_rdata),
-      .o_seq_req     (seq_req[JOB_OFS:JOB_TDIFF]),
-      .i_seq_gnt     (seq_gnt[JOB_OFS:JOB_TDIFF]),
-      .o_seq_opnd    (seq_opnd[JOB_OFS:JOB_TDIFF]),
+      .o_seq_req     (seq_req[JOB_TDIFF]),
+      .i_seq_gnt     (seq_gnt[JOB_TDIFF]),
+      .o_seq_opnd    (seq_opnd[JOB_TDIFF]),
       .i_seq_res     (seq_res),
       .o_delay       (delay),
       .o_offset      (offset),
