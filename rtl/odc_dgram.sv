@@ -21,9 +21,9 @@ module odc_dgram
     output reg_rsp_t                      o_reg_rsp,
     output reg_req_t                      o_dg_req,
     input  logic      [             63:0] i_dg_rdata,
-    output logic      [JOB_OFS:JOB_TDIFF] o_seq_req,
-    input  logic      [JOB_OFS:JOB_TDIFF] i_seq_gnt,
-    output seq_opnd_t [JOB_OFS:JOB_TDIFF] o_seq_opnd,
+    output logic                          o_seq_req,
+    input  logic                          i_seq_gnt,
+    output seq_opnd_t                     o_seq_opnd,
     input  seq_res_t                      i_seq_res,
     output logic      [             31:0] o_delay,
     output logic      [             63:0] o_offset,
@@ -33,11 +33,10 @@ module odc_dgram
     output logic                          o_irq_err
 );
 
-  localparam int TDIFF_JOB = int'(JOB_TDIFF);
-  localparam int OFS_JOB = int'(JOB_OFS);
   localparam int COUNT_W = 16;
   localparam int SPACE_W = 6;
   localparam logic [SPACE_W-1:0] SPACE_MIN = SPACE_W'(SEQ_BUDGET);
+  localparam logic [SPACE_W-1:0] DELIVER_AT = SPACE_W'(SEQ_BUDGET + 1);
   localparam logic [11:3] GROUP_TIME = REG_SYSTIME_LO[11:3];
   localparam logic [11:3] GROUP_DELAY = REG_DELAY[11:3];
   localparam logic [11:3] GROUP_OFFSET = REG_OFFSET_LO[11:3];
@@ -64,8 +63,7 @@ module odc_dgram
   typedef enum logic [1:0] {
     RD_ZERO,
     RD_TIME,
-    RD_SNAP_NEW,
-    RD_SNAP_OLD
+    RD_SNAP
   } rd_kind_e;
 
   typedef struct packed {
@@ -98,7 +96,6 @@ module odc_dgram
   rd_stage_t               stage1_r;
   rd_stage_t               stage2_r;
   rd_stage_t               stage3_r;
-  logic      [       63:0] snap_r;
   logic      [       11:3] snap_group_r;
   logic                    snap_valid_r;
   logic                    rvalid_r;
@@ -110,26 +107,21 @@ module odc_dgram
   logic      [        7:0] req_byte_r;
   logic      [        2:0] req_lane_r;
 
-  // Time difference job
+  // Time difference job, its result held in comp_r until delivery
   logic                    tdiff_req_r;
   logic                    tdiff_run_r;
+  logic                    tdiff_wait_r;
+  logic                    tdiff_held_r;
   logic                    tdiff_stale_r;
+  logic                    tdiff_range_r;
   logic                    tdiff_four_r;
-
-  // Offset job
-  logic                    ofs_req_r;
-  logic                    ofs_run_r;
 
   // Registers
   logic      [       31:0] delay_r;
   logic      [       63:0] offset_r;
-  logic      [       63:0] applied_r;
   logic      [       31:0] time_diff_r;
   logic      [   ST_W-1:0] status_r;
   logic      [COUNT_W-1:0] ignored_r;
-  logic                    tdiff_pend_r;
-  logic      [       31:0] tdiff_pend_value_r;
-  logic                    tdiff_pend_range_r;
   logic                    irq_err_r;
 
   // Sequencer results
@@ -137,13 +129,11 @@ module odc_dgram
   logic                    res_frame_last;
   logic                    res_comp;
   logic                    res_tdiff;
-  logic                    res_ofs;
   logic      [       31:0] res_saturated;
   assign res_frame      = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
   assign res_frame_last = res_frame && i_seq_res.last;
   assign res_comp       = res_frame && i_seq_res.sel == 2'd1 && !no_time_r;
   assign res_tdiff      = i_seq_res.valid && i_seq_res.job == JOB_TDIFF && i_seq_res.last;
-  assign res_ofs        = i_seq_res.valid && i_seq_res.job == JOB_OFS && i_seq_res.last;
 
   // Saturate the difference to {ns[23:0], frac[7:0]}
   always_comb begin
@@ -221,7 +211,7 @@ module odc_dgram
   logic tdiff_lost;
   logic tdiff_stale;
   logic tdiff_busy;
-  assign tdiff_busy = tdiff_req_r || tdiff_run_r;
+  assign tdiff_busy = tdiff_wait_r || tdiff_req_r || tdiff_run_r;
   assign ref_mask_end = wr_time ? ref_mask_r | (8'h01 << lane) : ref_mask_r;
   assign ref_four = ref_mask_end == 8'h0F;
   assign ref_eight = ref_mask_end == 8'hFF;
@@ -230,16 +220,21 @@ module odc_dgram
   assign tdiff_lost  = end_good && (ref_four || ref_eight) && !tdiff_stale && (!comp_valid_r || tdiff_busy);
   assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost;
 
-  // Difference result, held for a clock and raised unless a step strobe comes
-  // in that clock too
+  // Deliver the difference in the fixed clock after the frame end. A frame
+  // end that could restart since_end_r before then needs a start of frame
+  // that drops the waiting difference first, so the counter can be shared.
+  logic tdiff_due;
   logic tdiff_keep;
-  logic tdiff_drop;
   logic tdiff_raise;
-  logic tdiff_late_drop;
-  assign tdiff_keep = res_tdiff && !tdiff_stale_r && !i_step;
-  assign tdiff_drop = res_tdiff && !tdiff_keep;
-  assign tdiff_raise = tdiff_pend_r && !i_step;
-  assign tdiff_late_drop = tdiff_pend_r && i_step;
+  logic tdiff_too_late;
+  logic tdiff_step_drop;
+  logic tdiff_sof_drop;
+  assign tdiff_due = tdiff_wait_r && since_end_r == DELIVER_AT;
+  assign tdiff_keep = res_tdiff && tdiff_wait_r && !tdiff_held_r && !tdiff_due;
+  assign tdiff_step_drop = tdiff_due && tdiff_held_r && (tdiff_stale_r || i_step);
+  assign tdiff_too_late = tdiff_due && !tdiff_held_r;
+  assign tdiff_raise = tdiff_due && tdiff_held_r && !tdiff_stale_r && !i_step;
+  assign tdiff_sof_drop = tdiff_wait_r && sof_early;
 
   // Error events
   logic [ST_W-1:0] err_set;
@@ -247,12 +242,12 @@ module odc_dgram
     err_set = '0;
     err_set[ST_NOT_READY] = time_late || (tdiff_lost && !comp_valid_r);
     err_set[ST_SPACING] = sof_early || sof_no_time || end_early || byte_early ||
-                          (tdiff_lost && comp_valid_r);
+                          (tdiff_lost && comp_valid_r) || tdiff_too_late;
     err_set[ST_BAD_FRAME] = end_take && !i_dg_frame_ok;
     err_set[ST_ABORT] = sof_abort;
     err_set[ST_PARTIAL] = ref_partial;
-    err_set[ST_STALE] = tdiff_stale || tdiff_drop || tdiff_late_drop;
-    err_set[ST_RANGE] = tdiff_raise && tdiff_pend_range_r;
+    err_set[ST_STALE] = tdiff_stale || tdiff_step_drop;
+    err_set[ST_RANGE] = tdiff_raise && tdiff_range_r;
     err_set[ST_IGNORED] = wr_ignored;
   end
 
@@ -328,21 +323,20 @@ module odc_dgram
   // Frame data, qualified by the flags above
   always_ff @(posedge i_clk) begin
     if (res_comp) comp_r <= i_seq_res.value;
+    if (tdiff_keep) comp_r[31:0] <= res_saturated;
+    if (tdiff_keep) tdiff_range_r <= i_seq_res.flag[0];
     if (wr_time) ref_ns_r[8*lane+:8] <= i_dg_wdata;
     if (wr_delay) stage_delay_r[8*lane[1:0]+:8] <= i_dg_wdata;
     if (wr_offset) stage_offset_r[8*lane+:8] <= i_dg_wdata;
     if (rd_snap_new) snap_group_r <= byte_group;
-    if (stage3_r.valid && stage3_r.kind == RD_SNAP_NEW) snap_r <= i_dg_rdata;
     if (end_good) tdiff_four_r <= ref_four;
-    if (tdiff_keep) tdiff_pend_value_r <= res_saturated;
-    if (tdiff_keep) tdiff_pend_range_r <= i_seq_res.flag[0];
   end
 
   // Read pipeline
   rd_stage_t stage_in;
   always_comb begin
     stage_in.valid = i_dg_valid && i_dg_read;
-    stage_in.kind  = rd_time ? RD_TIME : rd_snap_new ? RD_SNAP_NEW : rd_snap_old ? RD_SNAP_OLD : RD_ZERO;
+    stage_in.kind  = rd_time ? RD_TIME : (rd_snap_new || rd_snap_old) ? RD_SNAP : RD_ZERO;
     stage_in.lane = lane;
   end
 
@@ -359,10 +353,9 @@ module odc_dgram
       stage3_r <= stage2_r;
       rvalid_r <= stage3_r.valid;
       case (stage3_r.kind)
-        RD_SNAP_NEW: rdata_r <= i_dg_rdata[8*stage3_r.lane+:8];
-        RD_SNAP_OLD: rdata_r <= snap_r[8*stage3_r.lane+:8];
-        RD_TIME:     rdata_r <= time_byte;
-        default:     rdata_r <= 8'h00;
+        RD_SNAP: rdata_r <= i_dg_rdata[8*stage3_r.lane+:8];
+        RD_TIME: rdata_r <= time_byte;
+        default: rdata_r <= 8'h00;
       endcase
       if (!stage3_r.valid) rdata_r <= '0;
     end
@@ -447,50 +440,43 @@ module odc_dgram
     endcase
   end
 
-  // Sequencer jobs
+  // Time difference job
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tdiff_req_r   <= 1'b0;
       tdiff_run_r   <= 1'b0;
+      tdiff_wait_r  <= 1'b0;
+      tdiff_held_r  <= 1'b0;
       tdiff_stale_r <= 1'b0;
-      ofs_req_r     <= 1'b0;
-      ofs_run_r     <= 1'b0;
-      applied_r     <= '0;
     end else begin
-      // Time difference
       tdiff_stale_r <= tdiff_stale_r || i_step;
-      if (tdiff_start) begin
-        tdiff_req_r   <= 1'b1;
-        tdiff_stale_r <= 1'b0;
-      end
-      if (tdiff_req_r && i_seq_gnt[TDIFF_JOB]) begin
+      if (tdiff_req_r && i_seq_gnt) begin
         tdiff_req_r <= 1'b0;
         tdiff_run_r <= 1'b1;
       end
       if (res_tdiff) tdiff_run_r <= 1'b0;
-
-      // Offset step while the register differs from the offset in force
-      if (!ofs_req_r && !ofs_run_r && offset_r != applied_r) ofs_req_r <= 1'b1;
-      if (ofs_req_r && i_seq_gnt[OFS_JOB]) begin
-        ofs_req_r <= 1'b0;
-        ofs_run_r <= 1'b1;
-        applied_r <= offset_r;
+      if (tdiff_keep) tdiff_held_r <= 1'b1;
+      if (tdiff_due || tdiff_sof_drop) begin
+        tdiff_wait_r <= 1'b0;
+        tdiff_held_r <= 1'b0;
       end
-      if (res_ofs) ofs_run_r <= 1'b0;
+      if (tdiff_start) begin
+        tdiff_req_r   <= 1'b1;
+        tdiff_wait_r  <= 1'b1;
+        tdiff_stale_r <= 1'b0;
+      end
     end
   end
 
+  // The upper half of b is left as collected, because a 4-byte job never reads it
   always_comb begin
-    o_seq_req = '0;
     o_seq_opnd = '0;
-    o_seq_req[TDIFF_JOB] = tdiff_req_r;
-    o_seq_opnd[TDIFF_JOB].a = comp_r;
-    o_seq_opnd[TDIFF_JOB].b = {tdiff_four_r ? {32'b0, ref_ns_r[31:0]} : ref_ns_r, HALF_NS};
-    o_seq_opnd[TDIFF_JOB].mode = {1'b0, tdiff_four_r};
-    o_seq_req[OFS_JOB] = ofs_req_r;
-    o_seq_opnd[OFS_JOB].a = {offset_r, {TS_FRAC_W{1'b0}}};
-    o_seq_opnd[OFS_JOB].b = {applied_r, {TS_FRAC_W{1'b0}}};
+    o_seq_opnd.a = comp_r;
+    o_seq_opnd.b = {ref_ns_r, HALF_NS};
+    o_seq_opnd.mode = {1'b0, tdiff_four_r};
   end
+
+  assign o_seq_req = tdiff_req_r;
 
   // Owned registers
   always_ff @(posedge i_clk) begin
@@ -500,7 +486,6 @@ module odc_dgram
       time_diff_r  <= '0;
       status_r     <= '0;
       ignored_r    <= '0;
-      tdiff_pend_r <= 1'b0;
       irq_err_r    <= 1'b0;
     end else begin
       // Host and committed datagram writes
@@ -526,9 +511,8 @@ module odc_dgram
       end
 
       // New time difference
-      tdiff_pend_r <= tdiff_keep;
-      irq_err_r    <= |err_set;
-      if (tdiff_raise) time_diff_r <= tdiff_pend_value_r;
+      irq_err_r <= |err_set;
+      if (tdiff_raise) time_diff_r <= comp_r[31:0];
     end
   end
 
@@ -555,9 +539,9 @@ module odc_dgram
   assign o_dg_rdata    = rdata_r;
   assign o_dg_rvalid   = rvalid_r;
   assign o_delay       = delay_r;
-  assign o_offset      = applied_r;
+  assign o_offset      = offset_r;
   assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference;
-  assign o_tdiff       = tdiff_pend_value_r;
+  assign o_tdiff       = comp_r[31:0];
   assign o_irq_tdiff   = tdiff_raise;
   assign o_irq_err     = irq_err_r;
 
@@ -583,6 +567,17 @@ module odc_dgram
       i_dg_valid && i_dg_read, DG_RD_LATENCY
   ));
 
+  // A time byte is the compensated time in the clock before it leaves, or zero
+  a_time_byte :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_time |-> ##DG_RD_LATENCY o_dg_rdata == ($past(
+      comp_valid_r
+  ) ? 8'($past(
+      comp_r
+  ) >> (TS_FRAC_W + 8 * $past(
+      lane, DG_RD_LATENCY
+  ))) : 8'h00));
+
   // Every commit of a good frame end reaches the path, behind at most one byte
   a_delay_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -594,24 +589,27 @@ module odc_dgram
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     delay_wait_r || offset_wait_r |-> !byte_access);
 
-  // One job per source, held until its grant
+  // One job at a time, held until its grant
   a_tdiff_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tdiff_req_r && !i_seq_gnt[TDIFF_JOB] |=> tdiff_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tdiff_req_r && !i_seq_gnt |=> tdiff_req_r);
   a_tdiff_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tdiff_req_r && tdiff_run_r));
   a_tdiff_opnd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tdiff_req_r && !i_seq_gnt[TDIFF_JOB] |=> $stable(
-      o_seq_opnd[TDIFF_JOB]
+    tdiff_req_r && !i_seq_gnt |=> $stable(
+      o_seq_opnd
   ));
-  a_ofs_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ofs_req_r && !i_seq_gnt[OFS_JOB] |=> ofs_req_r);
-  a_ofs_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ofs_req_r && ofs_run_r));
   a_gnt_only_on_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seq_gnt & ~o_seq_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_gnt |-> o_seq_req);
+
+  // A difference is raised only in the fixed clock after the frame end
+  a_tdiff_fixed_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_tdiff |-> since_end_r == DELIVER_AT);
+
+  // The path holds the group of the last datagram read, which serves as the snapshot
+  a_path_snapshot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !$past(req_rd_r, 2) |-> $stable(i_dg_rdata));
 
   // A reference node never steers
   a_reference_quiet :

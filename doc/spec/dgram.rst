@@ -74,8 +74,8 @@ the earlier one. At a good frame end the written bytes decide:
      - Ignored, sticky bit PARTIAL
 
 For a difference the engine requests ``JOB_TDIFF`` with ``a = comp`` and
-``b = {W, 0x80}``, where W is the written value (its upper 32 bits zero for a
-4-byte write). The half nanosecond takes the written value as the middle of its
+``b = {W, 0x80}``, where W is the written value (a 4-byte write uses its low 32
+bits only). The half nanosecond takes the written value as the middle of its
 nanosecond, because the node that inserted it truncated. The result is
 
 .. code::
@@ -118,7 +118,7 @@ A difference is dropped, without writing ``TIME_DIFF``, in these cases:
    * - The frame has no compensated time at its end
      - NOT_READY
    * - The previous difference is not yet delivered (its delivery clock is
-       F or later)
+       F or later), or its ``JOB_TDIFF`` result has not yet come
      - SPACING
    * - A port-0 start of frame sampled at an edge from F + 1 to F + 41, which
        breaks the spacing after the frame end

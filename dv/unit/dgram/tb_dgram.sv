@@ -27,9 +27,9 @@ module tb_dgram;
   reg_rsp_t                      unit_rsp;
   reg_req_t                      dg_req;
   logic      [             63:0] path_rdata;
-  logic      [JOB_OFS:JOB_TDIFF] seq_req;
-  logic      [JOB_OFS:JOB_TDIFF] seq_gnt;
-  seq_opnd_t [JOB_OFS:JOB_TDIFF] seq_opnd;
+  logic                          seq_req;
+  logic                          seq_gnt;
+  seq_opnd_t                     seq_opnd;
   seq_res_t                      seq_res;
   logic      [             31:0] delay_out;
   logic      [             63:0] offset_out;
@@ -109,10 +109,12 @@ module tb_dgram;
         path_req <= host_req;
         host_pending = 0;
       end else path_req <= '0;
-      if (path_req.rd) begin
+      // The path keeps the last datagram read for the engine, as the host interface does
+      if (path_req.rd && path_req.dg) begin
         path_rdata <= unit_rsp.hit ? unit_rsp.rdata : other_group(path_req.addr[11:3]);
-        if (!path_req.dg)
-          host_rdata = unit_rsp.hit ? unit_rsp.rdata : other_group(path_req.addr[11:3]);
+      end
+      if (path_req.rd && !path_req.dg) begin
+        host_rdata = unit_rsp.hit ? unit_rsp.rdata : other_group(path_req.addr[11:3]);
       end
       if (path_req.wr && path_req.addr[11:3] == REG_RX_ARM[11:3]) arm_log.push_back(path_req);
     end
@@ -151,13 +153,14 @@ module tb_dgram;
     end
   end
 
-  // Behavioral sequencer: frame results after each start of frame, difference and offset jobs
+  // Behavioral sequencer: frame results after each start of frame, difference jobs after a
+  // grant delay and a result latency that tests can set
   seq_res_t        res_q             [$];
   longint          due_q             [$];
   int              grant_state = 0;
-  int              grant_job = 0;
-  logic     [71:0] ofs_sum = '0;
-  int              ofs_jobs = 0;
+  int              grant_wait = 0;
+  int              tdiff_grant_delay = 0;
+  int              tdiff_latency = 3;
   int              tdiff_jobs = 0;
   ts_t             frame_t0;
   ts_t             frame_comp;
@@ -195,30 +198,43 @@ module tb_dgram;
       end
       case (grant_state)
         0: begin
-          if (seq_req[int'(JOB_TDIFF)]) grant_job = int'(JOB_TDIFF);
-          else if (seq_req[int'(JOB_OFS)]) grant_job = int'(JOB_OFS);
-          if (|seq_req) begin
-            seq_gnt[grant_job] <= 1'b1;
-            grant_state = 1;
+          if (seq_req) begin
+            if (grant_wait < tdiff_grant_delay) grant_wait++;
+            else begin
+              seq_gnt <= 1'b1;
+              grant_state = 1;
+              grant_wait = 0;
+            end
           end
         end
         default: begin
-          seq_opnd_t op;
           ts_t diff;
-          op = seq_opnd[grant_job];
-          if (grant_job == int'(JOB_TDIFF)) begin
-            tdiff_jobs++;
-            diff = op.a - op.b;
-            if (op.mode[0]) diff = {{32{diff[39]}}, diff[39:0]};
-            push_result(JOB_TDIFF, 0, 1'b1, diff, {1'b0, out_of_range(diff)}, cycle + 3);
-          end else begin
-            ofs_jobs++;
-            ofs_sum = ofs_sum + (op.a - op.b);
-            push_result(JOB_OFS, 0, 1'b1, op.a - op.b, 2'b00, cycle + 2);
-          end
+          tdiff_jobs++;
+          diff = seq_opnd.a - seq_opnd.b;
+          if (seq_opnd.mode[0]) diff = {{32{diff[39]}}, diff[39:0]};
+          push_result(JOB_TDIFF, 0, 1'b1, diff, {1'b0, out_of_range(diff)},
+                      cycle + tdiff_latency);
           grant_state = 0;
         end
       endcase
+    end
+  end
+
+  // OFFSET and the offset in force take every write at the end of its path clock
+  logic [63:0] offset_model = '0;
+  int          offset_checks = 0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) offset_model <= '0;
+    else begin
+      offset_checks++;
+      if (offset_out !== offset_model) begin
+        check(1'b0, $sformatf("offset in force %h expected %h", offset_out, offset_model));
+      end
+      if (path_req.wr && path_req.addr[11:3] == REG_OFFSET_LO[11:3]) begin
+        for (int b = 0; b < 8; b++) begin
+          if (path_req.wstrb[b]) offset_model[8*b+:8] <= path_req.wdata[8*b+:8];
+        end
+      end
     end
   end
 
@@ -239,12 +255,18 @@ module tb_dgram;
     end
   end
 
-  // Interrupt and servo monitors
+  // Interrupt and servo monitors; every difference comes exactly 43 clocks after a frame end
   int tdiff_valid_count = 0;
   int irq_tdiff_count = 0;
   int irq_err_count = 0;
   logic [31:0] last_tdiff;
+  longint last_end_cycle = -1000;
   always @(posedge i_clk) begin
+    if (i_rst_n && frame_end) last_end_cycle <= cycle;
+    if (i_rst_n && irq_tdiff) begin
+      check(cycle == last_end_cycle + SEQ_BUDGET + 1, $sformatf(
+            "difference raised %0d clocks after the frame end", cycle - last_end_cycle));
+    end
     if (i_rst_n && tdiff_valid) begin
       tdiff_valid_count++;
       last_tdiff = tdiff;
@@ -500,7 +522,6 @@ module tb_dgram;
     host_read(REG_OFFSET_LO, data);
     check(data == written, $sformatf("OFFSET committed %h", data));
     check(offset_out == written, "offset in force follows OFFSET");
-    check(ofs_sum == {written - old_offset, 8'h00}, "offset steps add up to the change");
     check(arm_log.size() == 2, $sformatf("two arm accesses, saw %0d", arm_log.size()));
     if (arm_log.size() == 2) begin
       check(
@@ -511,20 +532,16 @@ module tb_dgram;
           "arm byte 3 forwarded in its lane");
     end
 
-    // Host offset writes merge
-    $display("test: host offset writes merge");
-    old_offset = written;
-    ofs_sum = '0;
+    // Host offset writes, whole and partial, in force from the clock after the path
+    $display("test: host offset writes");
     host_write(REG_OFFSET_LO, 64'h0000_0000_0001_0000, 8'hFF);
-    host_write(REG_OFFSET_LO, 64'h0000_0000_0002_0000, 8'hFF);
+    host_write(REG_OFFSET_LO, 64'h1122_3344_5566_7788, 8'hA5);
     host_write(REG_OFFSET_LO, 64'h0000_0000_0003_0000, 8'hFF);
-    idle(40);
+    host_write(REG_OFFSET_LO, 64'h0000_0000_0003_0000, 8'hFF);
+    host_write(REG_OFFSET_LO, 64'hFFFF_FFFF_FFFF_FFFF, 8'h00);
+    idle(4);
     check(offset_out == 64'h3_0000, $sformatf("offset in force %h", offset_out));
-    check(ofs_sum == {64'h3_0000 - old_offset, 8'h00}, "merged steps add up to the change");
-    count = ofs_jobs;
-    host_write(REG_OFFSET_LO, 64'h0000_0000_0003_0000, 8'hFF);
-    idle(20);
-    check(ofs_jobs == count, "rewriting the offset in force requests nothing");
+    check(offset_checks > 0, "offset in force checked");
 
     // Ignored writes and their count
     $display("test: ignored writes");
@@ -589,7 +606,7 @@ module tb_dgram;
     check(tdiff_valid_count == count, "difference dropped after a step during the job");
     host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
 
-    // Step in the clock in which the difference would be raised, and one clock later
+    // Step in the delivery clock, and one clock later
     $display("test: step in the clock of the difference");
     for (int late = 0; late < 2; late++) begin
       int irq_before;
@@ -604,11 +621,8 @@ module tb_dgram;
       byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
       idle(45);
       end_frame(1'b1);
-      do @(negedge i_clk); while (!(seq_res.valid && seq_res.job == JOB_TDIFF));
-      repeat (1 + late) @(negedge i_clk);
+      idle(SEQ_BUDGET + late);
       step = 1'b1;
-      @(negedge i_clk);
-      step = 1'b0;
       idle(45);
       want = expect_diff(frame_comp, written, 1'b0, range);
       host_read(REG_TIME_DIFF, data);
@@ -626,6 +640,57 @@ module tb_dgram;
       end
       host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
     end
+
+    // The delivery clock does not depend on the sequencer's schedule
+    $display("test: delivery clock against grant delay and latency");
+    for (int k = 0; k < 6; k++) begin
+      bit four;
+      four = (k % 2 == 1);
+      tdiff_grant_delay = (k < 2) ? 0 : (k < 4) ? 18 : 34;
+      tdiff_latency = (k < 4) ? 3 : 2;
+      count = tdiff_valid_count;
+      start_frame($urandom_range(2, 30));
+      idle(45);
+      written = frame_comp[71:8] - 64'($urandom_range(0, 5000));
+      for (int i = 0; i < (four ? 4 : 8); i++)
+      byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
+      if (four) written[63:32] = '0;
+      idle(45);
+      end_frame(1'b1);
+      idle(50);
+      want = expect_diff(frame_comp, written, four, range);
+      host_read(REG_TIME_DIFF, data);
+      check(data[63:32] == want, $sformatf(
+            "difference after a grant delay of %0d, %h expected %h", tdiff_grant_delay,
+            data[63:32], want));
+      check(tdiff_valid_count == count + 1, "difference delivered once");
+    end
+
+    // A result that misses the delivery clock is dropped with SPACING
+    $display("test: result after the delivery clock");
+    count = tdiff_valid_count;
+    host_read(REG_TIME_DIFF, written);
+    tdiff_grant_delay = 45;
+    start_frame();
+    idle(45);
+    for (int i = 0; i < 8; i++)
+    byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, 8'h5A, 8'h00);
+    idle(45);
+    end_frame(1'b1);
+    idle(70);
+    tdiff_grant_delay = 0;
+    host_read(REG_TIME_DIFF, data);
+    check(data[63:32] == written[63:32], "late result leaves TIME_DIFF");
+    check(tdiff_valid_count == count, "late result not delivered");
+    host_read(REG_DG_STATUS, data);
+    check(data[1] == 1'b1 && data[5] == 1'b0, $sformatf("late result sets SPACING, %h", data[7:0]));
+    host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
+    start_frame();
+    idle(45);
+    byte_slot(REG_SYSTIME_LO, 1'b1, 1'b0, 8'h00, frame_comp[15:8]);
+    idle(45);
+    end_frame(1'b1);
+    idle(50);
 
     // Byte strobes in the clock of the frame end belong to the frame
     $display("test: byte strobe with the frame end");
@@ -816,6 +881,25 @@ module tb_dgram;
     idle(10);
     host_read(REG_DG_STATUS, data);
     check(data[1:0] == 2'b11, "start of frame during the frame job leaves the frame without time");
+
+    // A start of frame before the delivery clock drops the waiting difference
+    host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
+    idle(50);
+    count = tdiff_valid_count;
+    start_frame();
+    idle(45);
+    for (int i = 0; i < 8; i++)
+    byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, frame_comp[8*i+8+:8], 8'h00);
+    idle(45);
+    end_frame(1'b1);
+    idle(20);
+    start_frame();
+    idle(60);
+    end_frame(1'b1);
+    idle(50);
+    host_read(REG_DG_STATUS, data);
+    check(data[1] == 1'b1, "early start of frame sets SPACING");
+    check(tdiff_valid_count == count, "early start of frame drops the waiting difference");
 `endif
 
     idle(10);
