@@ -540,7 +540,7 @@ module odc_dgram
   assign o_dg_rvalid   = rvalid_r;
   assign o_delay       = delay_r;
   assign o_offset      = offset_r;
-  assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference;
+  assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference && i_rst_n;
   assign o_tdiff       = comp_r[31:0];
   assign o_irq_tdiff   = tdiff_raise;
   assign o_irq_err     = irq_err_r;

@@ -99,7 +99,11 @@ path sees it from clock F + 44. When ``CTRL.reference`` is 0 in the delivery
 clock, ``o_tdiff_valid`` is high in that same clock as ``o_irq_tdiff`` with
 ``o_tdiff`` equal to the new ``TIME_DIFF``, and the servo uses it, saturated
 values included. A reference node updates ``TIME_DIFF`` for status and never
-raises ``o_tdiff_valid``. RANGE is set in the delivery clock too.
+raises ``o_tdiff_valid``. RANGE is set in the delivery clock too. ``o_tdiff``
+keeps the delivered value for at least the four clocks after the delivery
+clock, because the next frame's compensated time, the first value to replace
+it, arrives no earlier than five clocks after that frame's start, which the
+spacing puts no earlier than clock F + 42.
 
 A difference is dropped, without writing ``TIME_DIFF``, in these cases:
 
@@ -390,4 +394,5 @@ pipeline. A strobe sampled four edges before the first edge that samples
 later strobe taken before or during reset returns one.
 ``OFFSET`` returns to zero, and a reset drops an offset step that has not
 landed, as it drops every request of the time base. A difference that waits
-for its delivery clock is dropped without setting a status bit.
+for its delivery clock is dropped without setting a status bit, and
+``o_tdiff_valid`` is low in every clock in which ``i_rst_n`` is low.
