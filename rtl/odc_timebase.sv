@@ -37,8 +37,10 @@ module odc_timebase
   logic        [WORD_W-1:0] addend_lo;
   logic        [       1:0] addend_lo_carry;
   logic        [WORD_W-1:0] addend_hi;
-  logic                     request_valid;
-  logic                     stage_valid_r;
+  logic                     request;
+  logic                     stage_request_r;
+  logic                     stage_zero;
+  logic                     stage_valid;
   logic                     stage_load_r;
   logic        [  NS_W-1:0] stage_addend_r;
   logic        [       1:0] stage_carry_r;
@@ -107,9 +109,7 @@ module odc_timebase
     end
   end
 
-  // Drop steps of zero, a load always lands
-  assign request_valid = host_load | (host_step & (|write_value))
-      | (offset_write & (|(write_value ^ offset_old)));
+  assign request = host_load | host_step | offset_write;
 
   // Form addend S = step + 1 ns, or the loaded value
   // The path carries one access per clock, so a host request and an offset
@@ -132,11 +132,11 @@ module odc_timebase
   // Stage the addend
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= 1'b0;
-      stage_load_r  <= 1'b0;
+      stage_request_r <= 1'b0;
+      stage_load_r    <= 1'b0;
     end else begin
-      stage_valid_r <= request_valid;
-      stage_load_r  <= host_load;
+      stage_request_r <= request;
+      stage_load_r    <= host_load;
     end
   end
 
@@ -144,6 +144,18 @@ module odc_timebase
     stage_addend_r <= {addend_hi, addend_lo};
     stage_carry_r  <= addend_lo_carry;
   end
+
+  // Drop steps of zero, which leave S at 1 ns, while a load always lands
+  always_comb begin
+    case (stage_carry_r)
+      2'd0: stage_zero = stage_addend_r[NS_W-1:WORD_W] == '0;
+      2'd1: stage_zero = stage_addend_r[NS_W-1:WORD_W] == '1;
+      default: stage_zero = stage_addend_r[NS_W-1:WORD_W] == ~ONE_NS;
+    endcase
+    stage_zero = stage_zero && stage_addend_r[WORD_W-1:0] == ONE_NS;
+  end
+
+  assign stage_valid = stage_request_r & (stage_load_r | ~stage_zero);
 
   // Pick the upper word candidates of this tick
   assign hi_base = land_r ? land_hi_r : ns_hi_r;
@@ -172,7 +184,7 @@ module odc_timebase
   assign cand_carry = lo_carry & ~stage_load_r;
 
   assign land_hi_nxt = cand_carry ? cand_sum_inc : cand_sum;
-  assign addend_lo_nxt = stage_valid_r ? stage_addend_r[WORD_W-1:0] : ONE_NS;
+  assign addend_lo_nxt = stage_valid ? stage_addend_r[WORD_W-1:0] : ONE_NS;
 
   // Land the staged request
   always_ff @(posedge i_clk) begin
@@ -182,8 +194,8 @@ module odc_timebase
       addend_lo_r <= ONE_NS;
       step_r      <= 1'b0;
     end else begin
-      land_r      <= stage_valid_r;
-      land_load_r <= stage_valid_r & stage_load_r;
+      land_r      <= stage_valid;
+      land_load_r <= stage_valid & stage_load_r;
       addend_lo_r <= addend_lo_nxt;
       step_r      <= land_r;
     end
@@ -250,10 +262,10 @@ module odc_timebase
     (applied_trim <= TRIM_CLAMP_MAX) && (applied_trim >= -TRIM_CLAMP_MAX));
 
   step_only_on_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> $past(request_valid, 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> $past(stage_valid, 2));
 
   request_lands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) request_valid |-> ##3 o_step);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid |-> ##2 o_step);
 
   steady_increment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

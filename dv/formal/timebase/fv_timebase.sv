@@ -138,9 +138,10 @@ module fv_timebase
     if (!init_r) begin
       assert (u_dut.ns_hi_inc_r == u_dut.ns_hi_r + 32'd1);
       assert (u_dut.inc_frac_r == NOMINAL_FRAC + trim_r);
-      assert (u_dut.stage_valid_r == lands(staged_r));
+      assert (u_dut.stage_request_r == (staged_r.load || staged_r.step || staged_r.offset));
+      assert (u_dut.stage_valid == lands(staged_r));
       assert (u_dut.stage_load_r == staged_r.load);
-      if (u_dut.stage_valid_r) begin
+      if (u_dut.stage_request_r) begin
         assert ({u_dut.stage_addend_r[63:32] + {30'b0, u_dut.stage_carry_r},
                  u_dut.stage_addend_r[31:0]} == addend_of(staged_r));
       end
@@ -176,7 +177,7 @@ module fv_timebase
   always_comb begin
     if (!init_r) begin
       cover (u_dut.land_r && !u_dut.land_load_r && u_dut.lo_carry);
-      cover (u_dut.stage_valid_r && !u_dut.stage_load_r && u_dut.lo_carry);
+      cover (u_dut.stage_valid && !u_dut.stage_load_r && u_dut.lo_carry);
       cover (step_out && u_dut.lo_carry);
       cover (u_dut.land_r && u_dut.land_load_r && (u_dut.addend_lo_r == 32'hFFFF_FFFF));
       cover (u_dut.land_r && (u_dut.addend_lo_r == 32'h0000_0000) && !u_dut.land_load_r);
