@@ -606,6 +606,11 @@ module odc_dgram
   a_tdiff_fixed_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_tdiff |-> since_end_r == DELIVER_AT);
 
+  // Differences come at least 44 clocks apart, which the monitor relies on
+  a_tdiff_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq_tdiff |=> !o_irq_tdiff [* SEQ_BUDGET + 1]);
+
   // The path holds the group of the last datagram read, which serves as the snapshot
   a_path_snapshot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

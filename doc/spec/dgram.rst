@@ -103,7 +103,9 @@ raises ``o_tdiff_valid``. RANGE is set in the delivery clock too. ``o_tdiff``
 keeps the delivered value for at least the four clocks after the delivery
 clock, because the next frame's compensated time, the first value to replace
 it, arrives no earlier than five clocks after that frame's start, which the
-spacing puts no earlier than clock F + 42.
+spacing puts no earlier than clock F + 42. A new difference starts only at a
+frame end after the delivery clock of the previous one, so deliveries are at
+least 44 clocks apart.
 
 A difference is dropped, without writing ``TIME_DIFF``, in these cases:
 
