@@ -235,7 +235,8 @@ Offset and delay
 ``OFFSET`` is a signed 64-bit register in ns, and ``DELAY`` is the propagation
 delay in unsigned ``{ns[23:0], frac[7:0]}``. ``o_delay`` is the ``DELAY``
 register, and the offset in force, ``o_offset``, is the ``OFFSET`` register.
-The frame and port jobs read both when they are granted.
+The frame job reads ``DELAY`` when it is granted, and the frame and port jobs
+read the offset in force while they run (section `Arithmetic sequencer`_).
 
 Every write of ``OFFSET`` on the register path steps the system time by the
 new value minus the old one (section `Time base`_). A write on the path in
@@ -249,10 +250,13 @@ its own write, and nothing is merged or queued. A write that leaves
 ``OFFSET`` unchanged steps by zero, so it raises no step strobe.
 
 The new offset is in force from clock c + 1 and the new time from clock
-c + 3. A frame or port job granted in clock c + 1 or c + 2 takes the new offset
-with a capture of the old time, but its last result comes after the step
-strobe, so the measurement that holds it is flagged invalid (section `Port
-receive latches`_, subsection Steps during a measurement).
+c + 3. A frame or port job that reads the offset in clock c + 1 or later with a
+time captured before clock c + 3 mixes the new offset with the old time, and
+one that reads it on both sides of clock c can take a half of each. Every
+such job reads the offset at least two clocks before its last result, so that
+result comes in or after the step strobe, and the measurement that holds it
+is flagged invalid (section `Port receive latches`_, subsection Steps during a
+measurement).
 
 Byte-interface spacing
 ~~~~~~~~~~~~~~~~~~~~~~
