@@ -103,10 +103,12 @@ difference with ``i_tdiff_valid`` high in clock j is decided in clock j + 1. A
 step strobe in clock s and the value of ``CTRL`` in clock d are acted on in
 that same clock.
 
-Every trim write, an update or a free-run move, uses the trim presented at
-``o_trim`` in the clock after its decision clock, and its own trim is presented
-seven clocks after its decision clock. For a difference in clock j that is
-exactly ``SERVO_LATENCY`` (8) clocks:
+Every trim write, an update or a free-run move, starts in the clock after its
+decision clock. It uses the trim presented at ``o_trim`` in that clock, and the
+values of ``TRIM_CLAMP``, ``HOST_TRIM``, ``SERVO_GAIN`` and the slew limit in
+force in that clock, so a write on the register path in the decision clock
+counts for it. Its own trim is presented seven clocks after its decision clock.
+For a difference in clock j that is exactly ``SERVO_LATENCY`` (8) clocks:
 
 .. list-table::
    :header-rows: 1
@@ -116,9 +118,10 @@ exactly ``SERVO_LATENCY`` (8) clocks:
    * - j
      - ``i_tdiff_valid`` high with e
    * - j + 1
-     - Decision: state, count, timer, phase alarm, gains and slew limit
+     - Decision: state, count, timer and phase alarm
    * - j + 2
-     - New state, sticky bits and interrupt events show
+     - New state, sticky bits and interrupt events show. The update reads
+       its gains, clamp and slew limit
    * - j + 8
      - trim' first presented at ``o_trim``
    * - j + 9
@@ -262,7 +265,8 @@ move computes
 
    trim' = clamp(clamp(HOST_TRIM, -C, C), trim - SLEW_ACQ, trim + SLEW_ACQ)
 
-and leaves the integrator and the windup flag alone. A move is made even when
+with the values in force in the clock after its decision clock, and leaves the
+integrator and the windup flag alone. A move is made even when
 the trim already equals the target, and it then changes nothing. A host write
 of ``HOST_TRIM`` therefore never moves the trim by more than ``SLEW_ACQ`` at
 once, and a node returns toward ``HOST_TRIM`` at that rate from whatever trim
@@ -362,7 +366,7 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``TRIM_CLAMP``
      - RW
      - 4,026,531
-     - [22:0] frequency clamp, used up to 4,026,531
+     - [21:0] frequency clamp, used up to 4,026,531
    * - 0x070
      - ``SLEW_ACQ``
      - RW
@@ -387,7 +391,7 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``LOCK_COUNT``
      - RW
      - 16
-     - [15:0] consecutive differences to lock
+     - [7:0] consecutive differences to lock
    * - 0x084
      - ``REF_TIMEOUT``
      - RW
@@ -407,7 +411,8 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``FREQ_ALARM``
      - RW
      - 4,026,531
-     - [22:0] frequency alarm limit, trim units
+     - [21:0] frequency alarm limit, trim units. Values above 4,026,531
+       never raise the alarm
 
 The registers sit in pairs in 8-byte groups from 0x060 to 0x08F. The group at
 0x090 holds ``FREQ_ALARM`` alone, and 0x094 is not mapped.
