@@ -24,10 +24,11 @@ module odc_monitor
   localparam int WORD_W = 32;
   localparam int DIFF_W = 32;
   localparam int LOCK_W = 16;
+  localparam int COUNT_W = LOCK_COUNT_W;
   localparam int TIMER_W = 24;
   localparam int GROUP_W = 9;
 
-  localparam logic [SERVO_W-1:0] CLAMP_MAX = SERVO_W'(TRIM_CLAMP_MAX);
+  localparam logic [CLAMP_W-1:0] CLAMP_MAX = CLAMP_W'(TRIM_CLAMP_MAX);
   localparam logic [TIMER_W-1:0] INTERVAL_MIN = TIMER_W'(FREERUN_MIN);
 
   // Reset values
@@ -36,7 +37,7 @@ module odc_monitor
   localparam logic [SERVO_W-1:0] SLEW_TRACK_RESET = SERVO_W'(8_000);
   localparam logic [LOCK_W-1:0] LOCK_THRESH_RESET = LOCK_W'(512);
   localparam logic [TIMER_W-1:0] UNLOCK_THRESH_RESET = TIMER_W'(25_600);
-  localparam logic [LOCK_W-1:0] LOCK_COUNT_RESET = LOCK_W'(16);
+  localparam logic [COUNT_W-1:0] LOCK_COUNT_RESET = COUNT_W'(16);
   localparam logic [TIMER_W-1:0] REF_TIMEOUT_RESET = TIMER_W'(32'h0010_0000);
   localparam logic [TIMER_W-1:0] INTERVAL_RESET = TIMER_W'(16_667);
 
@@ -75,16 +76,16 @@ module odc_monitor
   // Registers
   logic signed [ SERVO_W-1:0] host_trim_r;
   logic        [  GAIN_W-1:0] gain_r             [GAINS];
-  logic        [ SERVO_W-1:0] clamp_r;
+  logic        [ CLAMP_W-1:0] clamp_r;
   logic        [ SERVO_W-1:0] slew_acq_r;
   logic        [ SERVO_W-1:0] slew_track_r;
   logic        [  LOCK_W-1:0] lock_thresh_r;
   logic        [ TIMER_W-1:0] unlock_thresh_r;
-  logic        [  LOCK_W-1:0] lock_count_r;
+  logic        [ COUNT_W-1:0] lock_count_r;
   logic        [ TIMER_W-1:0] ref_timeout_r;
   logic        [ TIMER_W-1:0] interval_r;
   logic        [  DIFF_W-1:0] phase_alarm_r;
-  logic        [ SERVO_W-1:0] freq_alarm_r;
+  logic        [ CLAMP_W-1:0] freq_alarm_r;
 
   // Register path
   logic        [ GROUP_W-1:0] group;
@@ -104,13 +105,16 @@ module odc_monitor
   logic                       diff_keep;
   logic                       diff_neg;
   logic        [  DIFF_W-1:0] diff_ones;
-  logic        [    LOCK_W:0] diff_low_abs;
+  logic        [ TIMER_W-1:0] state_limit;
+  logic                       beyond_limit;
+  logic                       trim_neg;
+  logic        [ SERVO_W-1:0] trim_ones;
 
   // Monitor state
   state_e                     state_r;
   state_e                     state_nxt;
-  logic        [  LOCK_W-1:0] next_count_r;
-  logic        [  LOCK_W-1:0] next_count_nxt;
+  logic        [ COUNT_W-1:0] next_count_r;
+  logic        [ COUNT_W-1:0] next_count_nxt;
   logic        [ TIMER_W-1:0] clocks_r;
   logic        [ TIMER_W-1:0] clocks_nxt;
   logic                       preset_pending_r;
@@ -141,11 +145,14 @@ module odc_monitor
   logic                       dropped;
   logic                       enter_free;
   logic                       in_holdover;
-  logic        [ SERVO_W-1:0] clamp_in_force;
+  logic        [ CLAMP_W-1:0] clamp_in_force;
   logic        [ TIMER_W-1:0] ref_reload;
   logic        [ TIMER_W-1:0] interval_reload;
-  servo_cmd_t                 cmd_r;
-  servo_cmd_t                 cmd_nxt;
+  logic                       cmd_valid_r;
+  logic                       cmd_move_r;
+  logic                       cmd_move_nxt;
+  logic                       cmd_preset_r;
+  logic                       cmd_flush_r;
   logic                       irq_lock_r;
   logic                       irq_phase_r;
   logic                       irq_freq_r;
@@ -203,7 +210,7 @@ module odc_monitor
               gain_r[g] <= write_low[8*g+:GAIN_W];
             end
           end
-          clamp_r <= SERVO_W'(merge(WORD_W'(clamp_r), write_high, mask_high));
+          clamp_r <= CLAMP_W'(merge(WORD_W'(clamp_r), write_high, mask_high));
         end
         GRP_SLEW: begin
           slew_acq_r   <= SERVO_W'(merge(WORD_W'(slew_acq_r), write_low, mask_low));
@@ -214,7 +221,7 @@ module odc_monitor
           unlock_thresh_r <= TIMER_W'(merge(WORD_W'(unlock_thresh_r), write_high, mask_high));
         end
         GRP_COUNT: begin
-          lock_count_r  <= LOCK_W'(merge(WORD_W'(lock_count_r), write_low, mask_low));
+          lock_count_r  <= COUNT_W'(merge(WORD_W'(lock_count_r), write_low, mask_low));
           ref_timeout_r <= TIMER_W'(merge(WORD_W'(ref_timeout_r), write_high, mask_high));
         end
         GRP_INTERVAL: begin
@@ -222,7 +229,7 @@ module odc_monitor
           phase_alarm_r <= merge(phase_alarm_r, write_high, mask_high);
         end
         GRP_FREQ: begin
-          freq_alarm_r <= SERVO_W'(merge(WORD_W'(freq_alarm_r), write_low, mask_low));
+          freq_alarm_r <= CLAMP_W'(merge(WORD_W'(freq_alarm_r), write_low, mask_low));
         end
         default: ;
       endcase
@@ -272,7 +279,7 @@ module odc_monitor
   // The servo reads the difference from here in the two clocks after its
   // decision, so a later difference is not stored then. It is dropped anyway,
   // and only an applied difference is compared with the limits.
-  assign diff_keep = rule_diff | (cmd_r.valid & ~cmd_r.move & ~flush);
+  assign diff_keep = rule_diff | (cmd_valid_r & ~cmd_move_r & ~flush);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,17 +296,26 @@ module odc_monitor
 
   // Compare the magnitude |e| = diff_ones + diff_neg with the limits
   // The sign enters as the carry of each compare, so no negation is needed.
+  // Only the limit of the state in force decides, so acquire and track share
+  // one compare. Acquire tests |e| > LOCK_THRESH - 1, and a zero threshold
+  // never locks.
   assign diff_neg = diff_r[DIFF_W-1];
   assign diff_ones = diff_r ^ {DIFF_W{diff_neg}};
-  assign diff_low_abs = {1'b0, diff_ones[LOCK_W-1:0]} + (LOCK_W + 1)'(diff_neg);
-  assign within_lock = (diff_ones[DIFF_W-1:LOCK_W] == '0) && (diff_low_abs < {1'b0, lock_thresh_r});
-  assign beyond_unlock = (diff_ones[DIFF_W-1:TIMER_W] != '0) || exceeds(
+  assign state_limit = (state_r == TRACK) ? unlock_thresh_r
+                                          : TIMER_W'(lock_thresh_r - LOCK_W'(1));
+  assign beyond_limit = (diff_ones[DIFF_W-1:TIMER_W] != '0) || exceeds(
       {{(DIFF_W - TIMER_W) {1'b0}}, diff_ones[TIMER_W-1:0]},
-      {{(DIFF_W - TIMER_W) {1'b0}}, unlock_thresh_r},
+      {{(DIFF_W - TIMER_W) {1'b0}}, state_limit},
       diff_neg
   );
+  assign within_lock = (lock_thresh_r != '0) && !beyond_limit;
+  assign beyond_unlock = beyond_limit;
   assign phase_over = exceeds(diff_ones, phase_alarm_r, diff_neg);
-  assign freq_over = i_servo_stat.trim_abs > freq_alarm_r;
+
+  // Compare the trim of an update with the frequency alarm the same way
+  assign trim_neg = i_servo_stat.trim[SERVO_W-1];
+  assign trim_ones = i_servo_stat.trim ^ {SERVO_W{trim_neg}};
+  assign freq_over = exceeds(DIFF_W'(trim_ones), DIFF_W'(freq_alarm_r), trim_neg);
   assign lock_reached = next_count_r >= lock_count_r;
 
   // Clamp and reload values in force
@@ -330,19 +346,19 @@ module odc_monitor
       state_nxt = FREE_RUN;
     end else if (rule_step) begin
       state_nxt      = ACQUIRE;
-      next_count_nxt = LOCK_W'(1);
+      next_count_nxt = COUNT_W'(1);
       if ((state_r == FREE_RUN) || in_holdover) begin
         preset_pending_nxt = 1'b1;
       end
     end else if (rule_diff) begin
       preset_pending_nxt = 1'b0;
-      next_count_nxt     = LOCK_W'(1);
+      next_count_nxt     = COUNT_W'(1);
       case (state_r)
         ACQUIRE: begin
           if (within_lock && lock_reached) begin
             state_nxt = TRACK;
           end else if (within_lock) begin
-            next_count_nxt = next_count_r + LOCK_W'(1);
+            next_count_nxt = next_count_r + COUNT_W'(1);
           end
         end
         TRACK: begin
@@ -374,45 +390,24 @@ module odc_monitor
     end
   end
 
-  // Build the servo command, fields held between commands
-  // An update carries its gains in the host-trim field, which only a move
-  // reads, so the command holds one of the two.
-  always_comb begin
-    cmd_nxt       = cmd_r;
-    cmd_nxt.valid = do_update | do_move;
-    cmd_nxt.flush = flush;
-    if (do_update) begin
-      cmd_nxt.move   = 1'b0;
-      cmd_nxt.preset = preset_pending_r | (state_r == FREE_RUN) | in_holdover;
-      cmd_nxt.clamp  = clamp_in_force;
-      if (state_nxt == TRACK) begin
-        cmd_nxt.host_trim = SERVO_W'({gain_r[GAIN_TRACK_I], gain_r[GAIN_TRACK_P]});
-        cmd_nxt.slew      = slew_track_r;
-      end else begin
-        cmd_nxt.host_trim = SERVO_W'({gain_r[GAIN_ACQ_I], gain_r[GAIN_ACQ_P]});
-        cmd_nxt.slew      = slew_acq_r;
-      end
-    end else if (do_move) begin
-      cmd_nxt.move      = 1'b1;
-      cmd_nxt.preset    = 1'b0;
-      cmd_nxt.clamp     = clamp_in_force;
-      cmd_nxt.slew      = slew_acq_r;
-      cmd_nxt.host_trim = host_trim_r;
-    end
-  end
+  // Hold the kind of command until its trim is presented
+  assign cmd_move_nxt = do_update ? 1'b0 : (do_move ? 1'b1 : cmd_move_r);
 
   // Update the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r          <= FREE_RUN;
-      next_count_r     <= LOCK_W'(1);
+      next_count_r     <= COUNT_W'(1);
       clocks_r         <= INTERVAL_RESET;
       preset_pending_r <= 1'b0;
       phase_r          <= 1'b0;
       freq_r           <= 1'b0;
       ref_lost_r       <= 1'b0;
       dropped_r        <= 1'b0;
-      cmd_r            <= '0;
+      cmd_valid_r      <= 1'b0;
+      cmd_move_r       <= 1'b0;
+      cmd_preset_r     <= 1'b0;
+      cmd_flush_r      <= 1'b0;
       irq_lock_r       <= 1'b0;
       irq_phase_r      <= 1'b0;
       irq_freq_r       <= 1'b0;
@@ -422,27 +417,49 @@ module odc_monitor
       next_count_r     <= next_count_nxt;
       clocks_r         <= clocks_nxt;
       preset_pending_r <= preset_pending_nxt;
-      cmd_r            <= cmd_nxt;
+      cmd_valid_r      <= do_update | do_move;
+      cmd_move_r       <= cmd_move_nxt;
+      cmd_preset_r     <= do_update & (preset_pending_r | (state_r == FREE_RUN) | in_holdover);
+      cmd_flush_r      <= flush;
 
       // Set sticky bits ahead of a clear in the same clock
       phase_r          <= (phase_r & ~status_clear[ST_PHASE]) | (do_update & phase_over);
-      freq_r           <= (freq_r & ~status_clear[ST_FREQ]) | (i_servo_stat.abs_valid & freq_over);
+      freq_r           <= (freq_r & ~status_clear[ST_FREQ]) | (i_servo_stat.check & freq_over);
       ref_lost_r       <= (ref_lost_r & ~status_clear[ST_REF_LOST]) | rule_lost;
       dropped_r        <= (dropped_r & ~status_clear[ST_DROPPED]) | dropped;
 
       // Raise one-clock events
       irq_lock_r       <= (state_r == TRACK) != (state_nxt == TRACK);
       irq_phase_r      <= do_update & phase_over;
-      irq_freq_r       <= i_servo_stat.abs_valid & freq_over;
+      irq_freq_r       <= i_servo_stat.check & freq_over;
       irq_ref_lost_r   <= rule_lost;
     end
   end
 
+  // Drive the command from the registers in force in its valid clock
+  // An update takes the gains and slew limit of the state it entered, which is
+  // the state in force by then.
   always_comb begin
-    o_servo_cmd        = cmd_r;
+    o_servo_cmd.valid  = cmd_valid_r;
+    o_servo_cmd.move   = cmd_move_r;
+    o_servo_cmd.preset = cmd_preset_r;
+    o_servo_cmd.flush  = cmd_flush_r;
     o_servo_cmd.tdiff  = diff_r;
-    o_servo_cmd.gain_p = cmd_r.host_trim[GAIN_W-1:0];
-    o_servo_cmd.gain_i = cmd_r.host_trim[2*GAIN_W-1:GAIN_W];
+    o_servo_cmd.clamp  = clamp_in_force;
+    if (cmd_move_r) begin
+      o_servo_cmd.operand.host_trim = host_trim_r;
+      o_servo_cmd.slew              = slew_acq_r;
+    end else if (state_r == TRACK) begin
+      o_servo_cmd.operand.gains = '{
+          unused: '0,
+          gain_i: gain_r[GAIN_TRACK_I],
+          gain_p: gain_r[GAIN_TRACK_P]
+      };
+      o_servo_cmd.slew = slew_track_r;
+    end else begin
+      o_servo_cmd.operand.gains = '{unused: '0, gain_i: gain_r[GAIN_ACQ_I], gain_p: gain_r[GAIN_ACQ_P]};
+      o_servo_cmd.slew = slew_acq_r;
+    end
   end
 
   assign o_irq_lock        = irq_lock_r;

@@ -178,29 +178,45 @@ package odc_pkg;
   // Servo widths and timing, in clocks from the difference
   localparam int SERVO_W = 23;
   localparam int GAIN_W = 5;
+  localparam int CLAMP_W = 22;
+  localparam int LOCK_COUNT_W = 8;
   localparam int SERVO_LATENCY = 8;
   localparam int SERVO_SPACING = 6;
   localparam int FREERUN_MIN = 8;
 
-  // Servo update or free-run move, fields held until its trim is presented
+  // Shift counts of one state, in the low bits of the command operand
+  typedef struct packed {
+    logic [SERVO_W-2*GAIN_W-1:0] unused;
+    logic signed [GAIN_W-1:0]    gain_i;
+    logic signed [GAIN_W-1:0]    gain_p;
+  } servo_gains_t;
+
+  // Command operand: the host trim for a move, the shift counts for an update
+  typedef union packed {
+    logic signed [SERVO_W-1:0] host_trim;
+    servo_gains_t              gains;
+  } servo_operand_t;
+
+  // Servo update or free-run move
+  // The servo reads operand, slew and clamp with valid only. The difference
+  // stays put for two clocks from valid, and move until the trim is presented.
   typedef struct packed {
     logic                      valid;
     logic                      move;
     logic                      preset;
     logic                      flush;
     logic signed [31:0]        tdiff;
-    logic signed [GAIN_W-1:0]  gain_p;
-    logic signed [GAIN_W-1:0]  gain_i;
+    servo_operand_t            operand;
     logic [SERVO_W-1:0]        slew;
-    logic [SERVO_W-1:0]        clamp;
-    logic signed [SERVO_W-1:0] host_trim;
+    logic [CLAMP_W-1:0]        clamp;
   } servo_cmd_t;
 
   // Servo state seen by the monitor
+  // check marks the clock after an update's trim is first presented.
   typedef struct packed {
-    logic               busy;
-    logic               abs_valid;
-    logic [SERVO_W-1:0] trim_abs;
+    logic                      busy;
+    logic                      check;
+    logic signed [SERVO_W-1:0] trim;
   } servo_stat_t;
 
   // Interrupt sources

@@ -28,40 +28,46 @@ module odc_servo
   } windup_e;
 
   // Stage valids, stage k holds the command of clock c + k - 1
-  logic        [   STAGES:2] stage_r;
-  logic        [   STAGES:2] stage_nxt;
-  logic                      flush;
-  logic                      commit;
+  logic        [    STAGES:2] stage_r;
+  logic        [    STAGES:2] stage_nxt;
+  logic                       flush;
+  logic                       commit;
 
   // Working registers, reused from stage to stage
-  wide_t                     operand_r;
-  wide_t                     operand_nxt;
-  wide_t                     integral_r;
-  wide_t                     integral_nxt;
-  wide_t                     neg_clamp_r;
-  wide_t                     low_bound_r;
-  wide_t                     high_bound_r;
-  windup_e                   windup_base_r;
-  windup_e                   windup_new_r;
-  windup_e                   windup_new_nxt;
+  // The integrator is kept negated (J = -I), so the preset J = trim and the
+  // output u = J - P need no negation.
+  wide_t                      operand_r;
+  wide_t                      operand_nxt;
+  wide_t                      integral_r;
+  wide_t                      integral_nxt;
+  logic signed [  GAIN_W-1:0] gain_p_r;
+  logic        [ CLAMP_W-1:0] clamp_r;
+  logic signed [ SERVO_W-1:0] neg_clamp_r;
+  wide_t                      low_bound_r;
+  wide_t                      high_bound_r;
+  windup_e                    windup_base_r;
+  windup_e                    windup_new_r;
+  windup_e                    windup_new_nxt;
 
   // Stored state
-  logic signed [SERVO_W-1:0] trim_r;
-  logic signed [SERVO_W-1:0] integ_r;
-  windup_e                   windup_r;
-  logic                      abs_go_r;
-  logic                      abs_valid_r;
-  logic        [SERVO_W-1:0] trim_abs_r;
+  logic signed [ SERVO_W-1:0] trim_r;
+  logic signed [ SERVO_W-1:0] integ_r;
+  windup_e                    windup_r;
+  logic                       check_go_r;
+  logic                       check_r;
 
   // Datapath signals
-  logic signed [ GAIN_W-1:0] shift_count;
-  logic signed [SERVO_W-1:0] shifted;
-  wide_t                     clamp_wide;
-  wide_t                     slew_wide;
-  wide_t                     trim_wide;
-  wide_t                     integral_base;
-  logic                      hold;
-  wide_t                     trim_nxt;
+  logic signed [  GAIN_W-1:0] shift_count;
+  logic signed [ SERVO_W-1:0] shifted;
+  wide_t                      clamp_wide;
+  wide_t                      neg_clamp_wide;
+  wide_t                      slew_wide;
+  wide_t                      trim_wide;
+  wide_t                      clamped;
+  logic                       clamped_high;
+  logic                       clamped_low;
+  logic                       hold;
+  wide_t                      trim_nxt;
 
   // Shift e by a signed count and saturate to the stored width
   // Inverting the sign bit of the count adds 16, so the value is shifted left
@@ -84,6 +90,19 @@ module odc_servo
     end
   endfunction
 
+  // Test |value| > clamp on the one's complement, the sign as carry in
+  function automatic logic beyond(input wide_t value, input wide_t limit);
+    logic              sign;
+    logic [WIDE_W-1:0] ones;
+    logic [WIDE_W-1:0] inverse;
+    logic [  WIDE_W:0] sum;
+    sign    = value[WIDE_W-1];
+    ones    = value ^ {WIDE_W{sign}};
+    inverse = ~limit;
+    sum     = {1'b0, ones} + {1'b0, inverse} + {{WIDE_W{1'b0}}, sign};
+    beyond  = sum[WIDE_W];
+  endfunction
+
   // Limit a value to [low, high]
   function automatic wide_t limit(input wide_t value, input wide_t low, input wide_t high);
     if (value > high) begin
@@ -98,7 +117,8 @@ module odc_servo
   assign flush = i_servo_cmd.flush;
   assign commit = stage_r[STAGES] & ~flush;
 
-  assign clamp_wide = wide_t'({2'b00, i_servo_cmd.clamp});
+  assign clamp_wide = wide_t'({1'b0, clamp_r});
+  assign neg_clamp_wide = wide_t'(neg_clamp_r);
   assign slew_wide = wide_t'({2'b00, i_servo_cmd.slew});
   assign trim_wide = wide_t'(trim_r);
 
@@ -106,11 +126,23 @@ module odc_servo
   // The proportional count is picked by the stage flag rather than by the
   // command valid, which fans out widely and starts the servo's latest path. A
   // new command meets stage 2 only together with a flush.
-  assign shift_count = (stage_r[2] && !flush) ? i_servo_cmd.gain_p : i_servo_cmd.gain_i;
+  assign shift_count = (stage_r[2] && !flush) ? gain_p_r : i_servo_cmd.operand.gains.gain_i;
   assign shifted = shift_sat(i_servo_cmd.tdiff, shift_count);
 
-  // Start from the trim in force after free-run or holdover
-  assign integral_base = i_servo_cmd.preset ? -trim_wide : wide_t'(integ_r);
+  // Clamp the stage input symmetrically, for the integrator and the output
+  always_comb begin
+    wide_t value;
+    value        = stage_r[3] ? integral_r : operand_r;
+    clamped_high = beyond(value, clamp_wide) && !value[WIDE_W-1];
+    clamped_low  = beyond(value, clamp_wide) && value[WIDE_W-1];
+    if (clamped_high) begin
+      clamped = clamp_wide;
+    end else if (clamped_low) begin
+      clamped = neg_clamp_wide;
+    end else begin
+      clamped = value;
+    end
+  end
 
   // Hold the integrator where it would push a clamped output further out
   assign hold = ((windup_base_r == WIND_HIGH) && operand_r[WIDE_W-1])
@@ -122,21 +154,24 @@ module odc_servo
     integral_nxt   = integral_r;
     windup_new_nxt = windup_new_r;
     if (i_servo_cmd.valid) begin
-      operand_nxt  = wide_t'(shifted);
-      integral_nxt = integral_base;
+      operand_nxt  = i_servo_cmd.move ? wide_t'(i_servo_cmd.operand.host_trim) : wide_t'(shifted);
+      integral_nxt = i_servo_cmd.preset ? trim_wide : wide_t'(integ_r);
     end else if (stage_r[2]) begin
-      operand_nxt  = wide_t'(shifted);
-      integral_nxt = integral_r + (hold ? '0 : operand_r);
+      if (!i_servo_cmd.move) begin
+        operand_nxt = wide_t'(shifted);
+      end
+      integral_nxt = integral_r - (hold ? '0 : operand_r);
     end else if (stage_r[3]) begin
-      operand_nxt  = -operand_r;
-      integral_nxt = limit(integral_r, neg_clamp_r, clamp_wide);
+      integral_nxt = clamped;
     end else if (stage_r[4]) begin
-      operand_nxt = i_servo_cmd.move ? wide_t'(i_servo_cmd.host_trim) : operand_r - integral_r;
+      if (!i_servo_cmd.move) begin
+        operand_nxt = integral_r - operand_r;
+      end
     end else if (stage_r[5]) begin
-      operand_nxt = limit(operand_r, neg_clamp_r, clamp_wide);
-      if (operand_r > clamp_wide) begin
+      operand_nxt = clamped;
+      if (clamped_high) begin
         windup_new_nxt = WIND_HIGH;
-      end else if (operand_r < neg_clamp_r) begin
+      end else if (clamped_low) begin
         windup_new_nxt = WIND_LOW;
       end else begin
         windup_new_nxt = WIND_NONE;
@@ -157,16 +192,16 @@ module odc_servo
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r     <= '0;
-      trim_r      <= '0;
-      integ_r     <= '0;
-      windup_r    <= WIND_NONE;
-      abs_go_r    <= 1'b0;
-      abs_valid_r <= 1'b0;
+      stage_r    <= '0;
+      trim_r     <= '0;
+      integ_r    <= '0;
+      windup_r   <= WIND_NONE;
+      check_go_r <= 1'b0;
+      check_r    <= 1'b0;
     end else begin
-      stage_r     <= stage_nxt;
-      abs_go_r    <= commit & ~i_servo_cmd.move;
-      abs_valid_r <= abs_go_r;
+      stage_r    <= stage_nxt;
+      check_go_r <= commit & ~i_servo_cmd.move;
+      check_r    <= check_go_r;
       if (commit) begin
         trim_r <= trim_nxt[SERVO_W-1:0];
       end
@@ -183,36 +218,31 @@ module odc_servo
     integral_r   <= integral_nxt;
     windup_new_r <= windup_new_nxt;
     if (i_servo_cmd.valid) begin
-      neg_clamp_r   <= -clamp_wide;
+      gain_p_r      <= i_servo_cmd.operand.gains.gain_p;
+      clamp_r       <= i_servo_cmd.clamp;
+      low_bound_r   <= trim_wide - slew_wide;
+      high_bound_r  <= trim_wide + slew_wide;
       windup_base_r <= i_servo_cmd.preset ? WIND_NONE : windup_r;
     end
-    if (stage_r[4]) begin
-      low_bound_r  <= trim_wide - slew_wide;
-      high_bound_r <= trim_wide + slew_wide;
-    end
-    if (abs_go_r) begin
-      trim_abs_r <= trim_r[SERVO_W-1] ? SERVO_W'(-trim_r) : trim_r;
+    if (stage_r[2]) begin
+      neg_clamp_r <= -SERVO_W'(clamp_r);
     end
   end
 
   assign o_trim = TRIM_W'(trim_r);
   assign o_servo_stat.busy = (i_servo_cmd.valid & ~i_servo_cmd.move)
       | (~flush & ~i_servo_cmd.move & (|stage_r[STAGES-1:2]));
-  assign o_servo_stat.abs_valid = abs_valid_r;
-  assign o_servo_stat.trim_abs = trim_abs_r;
+  assign o_servo_stat.check = check_r;
+  assign o_servo_stat.trim = trim_r;
 
 `ifndef SYNTHESIS
-  logic signed [SERVO_W-1:0] sva_clamp;
-  logic signed [SERVO_W-1:0] sva_slew;
-  wide_t                     sva_trim_abs;
-  wide_t                     sva_new_abs;
-  wide_t                     sva_integ_abs;
+  wide_t sva_trim_abs;
+  wide_t sva_new_abs;
+  wide_t sva_integral_abs;
 
-  assign sva_clamp = i_servo_cmd.clamp;
-  assign sva_slew = i_servo_cmd.slew;
   assign sva_trim_abs = trim_wide[WIDE_W-1] ? -trim_wide : trim_wide;
   assign sva_new_abs = trim_nxt[WIDE_W-1] ? -trim_nxt : trim_nxt;
-  assign sva_integ_abs = integral_r[WIDE_W-1] ? -integral_r : integral_r;
+  assign sva_integral_abs = integral_r[WIDE_W-1] ? -integral_r : integral_r;
 
   // One command at a time, unless a flush discards the one in progress
   a_one_command :
@@ -221,24 +251,27 @@ module odc_servo
 
   a_clamp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_servo_cmd.valid |-> i_servo_cmd.clamp <= SERVO_W'(TRIM_CLAMP_MAX));
+    i_servo_cmd.valid |-> i_servo_cmd.clamp <= CLAMP_W'(TRIM_CLAMP_MAX));
 
-  // Fields stay put while their command reads them
-  a_fields_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|stage_r) && !flush |-> $stable(
-      {i_servo_cmd.move, i_servo_cmd.clamp, i_servo_cmd.slew, i_servo_cmd.host_trim}
-  ));
+  // The kind of command and its difference stay put while they are read
+  a_move_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|stage_r) && !flush |-> $stable(i_servo_cmd.move));
 
   a_difference_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(
-      {i_servo_cmd.tdiff, i_servo_cmd.gain_p}
-  ));
+    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(i_servo_cmd.tdiff));
 
-  // Every trim change stays within the slew limit
+  // Every trim change stays within the slew limit of its command
+  wide_t sva_slew_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_servo_cmd.valid) sva_slew_r <= slew_wide;
+  end
+
   a_slew_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> (trim_nxt - trim_wide <= slew_wide) && (trim_wide - trim_nxt <= slew_wide));
+    commit |-> (trim_nxt - trim_wide <= sva_slew_r) && (trim_wide - trim_nxt <= sva_slew_r));
 
   a_trim_only_on_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit |=> $stable(trim_r));
@@ -254,20 +287,20 @@ module odc_servo
   // The integrator stays within the clamp of its update
   a_integ_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit && !i_servo_cmd.move |-> sva_integ_abs <= clamp_wide);
+    commit && !i_servo_cmd.move |-> sva_integral_abs <= clamp_wide);
 
   a_integ_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (wide_t'(integ_r) <= CLAMP_LIMIT) && (wide_t'(integ_r) >= -CLAMP_LIMIT));
 
-  // Anti-windup, the integrator never moves toward a clamped side
+  // Anti-windup, the integrator I = -J never moves toward a clamped side
   a_windup_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r[2] && !flush && windup_base_r == WIND_HIGH |-> integral_nxt >= integral_r);
+    stage_r[2] && !flush && windup_base_r == WIND_HIGH |-> integral_nxt <= integral_r);
 
   a_windup_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r[2] && !flush && windup_base_r == WIND_LOW |-> integral_nxt <= integral_r);
+    stage_r[2] && !flush && windup_base_r == WIND_LOW |-> integral_nxt >= integral_r);
 
   // From rest, a lone positive difference never speeds the node up
   logic sva_rest_r;
@@ -290,9 +323,6 @@ module odc_servo
 
   a_windup_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) windup_r != 2'b11);
-
-  logic unused_sva;
-  assign unused_sva = ^{sva_clamp, sva_slew};
 `endif
 
 endmodule

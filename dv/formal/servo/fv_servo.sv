@@ -24,6 +24,7 @@ module fv_servo
   logic        [       2:0] age_r;
   logic                     running;
   servo_cmd_t               cmd_q;
+  servo_cmd_t               cmd_v;
   logic signed [WIDE_W-1:0] trim_now;
   logic signed [WIDE_W-1:0] trim_q;
   logic signed [WIDE_W-1:0] slew_q;
@@ -60,6 +61,7 @@ module fv_servo
     end
     cmd_q   <= i_servo_cmd;
     rst_n_q <= i_rst_n;
+    if (i_servo_cmd.valid) cmd_v <= i_servo_cmd;
   end
 
   assign running = (age_r != '0) && !i_servo_cmd.flush;
@@ -69,29 +71,19 @@ module fv_servo
     if (init_r) assume (!i_rst_n);
     assume (i_servo_cmd.clamp <= SERVO_W'(TRIM_CLAMP_MAX));
     if (i_servo_cmd.valid) assume (!running);
-    if (running) begin
-      assume (i_servo_cmd.move == cmd_q.move);
-      assume (i_servo_cmd.slew == cmd_q.slew);
-      assume (i_servo_cmd.clamp == cmd_q.clamp);
-      assume (i_servo_cmd.host_trim == cmd_q.host_trim);
-    end
-    if (running && age_r == 3'd1 && !cmd_q.move) begin
-      assume (i_servo_cmd.tdiff == cmd_q.tdiff);
-      assume (i_servo_cmd.gain_p == cmd_q.gain_p);
-    end
+    if (running) assume (i_servo_cmd.move == cmd_v.move);
+    if (running && age_r == 3'd1 && !cmd_v.move) assume (i_servo_cmd.tdiff == cmd_v.tdiff);
   end
 
   // Trim of this clock and of the clock before
   assign trim_now = WIDE_W'(trim);
   assign trim_abs = trim_now[WIDE_W-1] ? -trim_now : trim_now;
   assign trim_q_abs = trim_q[WIDE_W-1] ? -trim_q : trim_q;
-  assign integ = WIDE_W'(u_dut.integ_r);
+  assign integ = -WIDE_W'(u_dut.integ_r);
+  assign slew_q = WIDE_W'({2'b00, cmd_v.slew});
+  assign clamp_q = WIDE_W'({3'b000, cmd_v.clamp});
 
-  always_ff @(posedge i_clk) begin
-    trim_q  <= trim_now;
-    slew_q  <= WIDE_W'({2'b00, i_servo_cmd.slew});
-    clamp_q <= WIDE_W'({2'b00, i_servo_cmd.clamp});
-  end
+  always_ff @(posedge i_clk) trim_q <= trim_now;
 
   // From rest, a lone positive difference with no other command
   assign lone_nxt = i_servo_cmd.valid ? (rest_r && !i_servo_cmd.move && (i_servo_cmd.tdiff > 0))
@@ -107,7 +99,7 @@ module fv_servo
       lone_r <= lone_nxt;
       if (i_servo_cmd.valid) begin
         lone_strong_r <= lone_nxt && (i_servo_cmd.tdiff >= ONE_AFTER_SHIFT)
-            && (i_servo_cmd.clamp != '0) && (i_servo_cmd.slew != '0);
+                && (i_servo_cmd.clamp != '0) && (i_servo_cmd.slew != '0);
       end
     end
   end
@@ -125,6 +117,7 @@ module fv_servo
 
     if (!init_r && i_rst_n && rst_n_q) begin
       // Every change of the trim is within the slew limit of its command
+      // The command of a change is the last valid one, read at its valid.
       if (trim_now != trim_q) begin
         assert ((trim_now - trim_q <= slew_q) && (trim_q - trim_now <= slew_q));
         // A trim inside the clamp stays inside it
@@ -133,10 +126,10 @@ module fv_servo
     end
 
     if (!init_r && i_rst_n) begin
-      // Anti-windup: the integrator never moves toward a clamped side
+      // Anti-windup: the integrator I = -J never moves toward a clamped side
       if (u_dut.stage_r[2] && !i_servo_cmd.flush) begin
-        if (u_dut.windup_base_r == 2'b01) assert (u_dut.integral_nxt >= u_dut.integral_r);
-        if (u_dut.windup_base_r == 2'b10) assert (u_dut.integral_nxt <= u_dut.integral_r);
+        if (u_dut.windup_base_r == 2'b01) assert (u_dut.integral_nxt <= u_dut.integral_r);
+        if (u_dut.windup_base_r == 2'b10) assert (u_dut.integral_nxt >= u_dut.integral_r);
       end
 
       // A lone positive difference from rest never speeds the node up
@@ -154,8 +147,8 @@ module fv_servo
   logic signed [WIDE_W-1:0] integral;
 
   assign stage = u_dut.stage_r;
-  assign clamp_run = WIDE_W'({2'b00, cmd_q.clamp});
-  assign slew_run = WIDE_W'({2'b00, cmd_q.slew});
+  assign clamp_run = clamp_q;
+  assign slew_run = slew_q;
   assign stored_trim = WIDE_W'(u_dut.trim_r);
   assign operand = u_dut.operand_r;
   assign integral = u_dut.integral_r;
@@ -168,19 +161,18 @@ module fv_servo
       end
       assert (age_r <= LAST_AGE);
       if (stage != '0) begin
-        assert (u_dut.neg_clamp_r == -clamp_run);
+        assert (WIDE_W'({3'b000, u_dut.clamp_r}) == clamp_run);
+        assert (u_dut.low_bound_r == stored_trim - slew_run);
+        assert (u_dut.high_bound_r == stored_trim + slew_run);
         assert (u_dut.windup_base_r != 2'b11);
       end
+      if (stage != '0 && !stage[2]) assert (WIDE_W'(u_dut.neg_clamp_r) == -clamp_run);
       if (stage[2]) begin
         assert ((integral <= LIMIT) && (integral >= -LIMIT));
         assert ((operand <= SAT_HIGH) && (operand >= SAT_LOW));
       end
       if (stage[4] || stage[5] || stage[6]) begin
         assert ((integral <= clamp_run) && (integral >= -clamp_run));
-      end
-      if (stage[5] || stage[6]) begin
-        assert (u_dut.low_bound_r == stored_trim - slew_run);
-        assert (u_dut.high_bound_r == stored_trim + slew_run);
       end
       if (stage[6]) begin
         assert ((operand <= clamp_run) && (operand >= -clamp_run));
@@ -196,18 +188,18 @@ module fv_servo
       if (lone_r && stage != '0) assert (u_dut.trim_r == '0);
       if (lone_r && stage[2]) begin
         assert ((operand >= 0) && (integral == 0) && (u_dut.windup_base_r == 2'b00));
-        assert (!cmd_q.move && (cmd_q.tdiff > 0));
+        assert (!cmd_v.move && (cmd_v.tdiff > 0) && (cmd_q.tdiff == cmd_v.tdiff));
+        assert (u_dut.gain_p_r == cmd_v.operand.gains.gain_p);
       end
-      if (lone_r && stage[3]) assert ((operand >= 0) && (integral >= 0));
-      if (lone_r && stage[4]) assert ((operand <= 0) && (integral >= 0));
+      if (lone_r && (stage[3] || stage[4])) assert ((operand >= 0) && (integral <= 0));
       if (lone_r && (stage[5] || stage[6])) assert (operand <= 0);
-      if (lone_r && stage != '0) assert (!cmd_q.move);
+      if (lone_r && stage != '0) assert (!cmd_v.move);
       if (lone_r && lone_strong_r && stage != '0) begin
-        assert ((cmd_q.clamp != '0) && (cmd_q.slew != '0));
+        assert ((cmd_v.clamp != '0) && (cmd_v.slew != '0));
       end
-      if (lone_r && lone_strong_r && stage[2]) assert (cmd_q.tdiff >= ONE_AFTER_SHIFT);
-      if (lone_r && lone_strong_r && stage[3]) assert (operand >= 1);
-      if (lone_r && lone_strong_r && (stage[4] || stage[5] || stage[6])) assert (operand <= -1);
+      if (lone_r && lone_strong_r && stage[2]) assert (cmd_v.tdiff >= ONE_AFTER_SHIFT);
+      if (lone_r && lone_strong_r && (stage[3] || stage[4])) assert (operand >= 1);
+      if (lone_r && lone_strong_r && (stage[5] || stage[6])) assert (operand <= -1);
       if (lone_r && lone_strong_r && stage == '0 && !rest_r) assert (u_dut.trim_r < 0);
     end
   end
@@ -220,7 +212,7 @@ module fv_servo
       cover (u_dut.windup_r == 2'b10);
       cover (trim_now < 0 && lone_r);
       cover (i_servo_cmd.flush && u_dut.stage_r[6]);
-      cover (stat.abs_valid && stat.trim_abs != '0);
+      cover (stat.check && stat.trim != '0);
     end
   end
 

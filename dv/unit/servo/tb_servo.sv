@@ -6,11 +6,11 @@ module tb_servo;
 
   localparam int MAX_CYCLES = 400_000;
   localparam int COMMIT_DELAY = 5;
-  localparam int ABS_DELAY = 7;
+  localparam int CHECK_DELAY = 7;
   localparam int BUSY_CLOCKS = 4;
   localparam longint CLAMP_LIMIT = TRIM_CLAMP_MAX;
 
-  // A command in flight, from its valid clock until its abs_valid clock
+  // A command in flight, from its valid clock until its check clock
   typedef struct {
     longint unsigned valid_clock;
     bit              move;
@@ -70,8 +70,8 @@ module tb_servo;
   // Expected outputs of this clock, then the inputs of this clock
   always @(posedge clk) begin
     servo_cmd_t        now_cmd;
-    logic       [22:0] abs_expected;
-    bit                abs_expected_valid;
+    logic       [22:0] check_trim;
+    bit                check_expected;
     bit                busy_expected;
     clock_number <= clock_number + 1;
     if (clock_number > MAX_CYCLES) $fatal(1, "watchdog: no end after %0d clocks", MAX_CYCLES);
@@ -108,13 +108,16 @@ module tb_servo;
         item.discarded = 1'b0;
         if (now_cmd.move)
           item.result = odc_servo_model::move(
-            longint'(now_cmd.host_trim), longint'(now_cmd.slew), longint'(now_cmd.clamp), prior
+            longint'(now_cmd.operand.host_trim),
+            longint'(now_cmd.slew),
+            longint'(now_cmd.clamp),
+            prior
           );
         else
           item.result = odc_servo_model::update(
             longint'(now_cmd.tdiff),
-            now_cmd.gain_p,
-            now_cmd.gain_i,
+            now_cmd.operand.gains.gain_p,
+            now_cmd.operand.gains.gain_i,
             longint'(now_cmd.slew),
             longint'(now_cmd.clamp),
             prior,
@@ -129,22 +132,21 @@ module tb_servo;
         flights.push_back(item);
       end
 
-      // Busy, abs_valid and trim of this clock
+      // Busy, check and trim of this clock
       busy_expected = 1'b0;
-      abs_expected_valid = 1'b0;
-      abs_expected = '0;
+      check_expected = 1'b0;
+      check_trim = '0;
       foreach (flights[k]) begin
         if (!flights[k].move && !flights[k].discarded &&
             flights[k].valid_clock + BUSY_CLOCKS >= clock_number)
           busy_expected = 1'b1;
         if (!flights[k].move && !flights[k].discarded &&
-            flights[k].valid_clock + ABS_DELAY == clock_number) begin
-          abs_expected_valid = 1'b1;
-          abs_expected = 23'(flights[k].result.trim < 0 ? -flights[k].result.trim :
-                             flights[k].result.trim);
+            flights[k].valid_clock + CHECK_DELAY == clock_number) begin
+          check_expected = 1'b1;
+          check_trim = 23'(flights[k].result.trim);
         end
       end
-      while (flights.size() != 0 && flights[0].valid_clock + ABS_DELAY <= clock_number)
+      while (flights.size() != 0 && flights[0].valid_clock + CHECK_DELAY <= clock_number)
       void'(flights.pop_front());
 
       if (checking) begin
@@ -152,11 +154,13 @@ module tb_servo;
               "o_trim %0d, expected %0d", trim, committed.trim));
         check(stat.busy === busy_expected, $sformatf(
               "busy %b, expected %b", stat.busy, busy_expected));
-        check(stat.abs_valid === abs_expected_valid, $sformatf(
-              "abs_valid %b, expected %b", stat.abs_valid, abs_expected_valid));
-        if (abs_expected_valid)
-          check(stat.trim_abs === abs_expected, $sformatf(
-                "trim_abs %0d, expected %0d", stat.trim_abs, abs_expected));
+        check(stat.check === check_expected, $sformatf(
+              "check %b, expected %b", stat.check, check_expected));
+        check(stat.trim === 23'(committed.trim), $sformatf(
+              "status trim %0d, expected %0d", stat.trim, committed.trim));
+        if (check_expected)
+          check(stat.trim === check_trim, $sformatf(
+                "trim at the check %0d, expected %0d", stat.trim, check_trim));
       end
     end
   end
@@ -178,21 +182,15 @@ module tb_servo;
     cmd = value;
   endtask
 
-  // Fields of the clock after a valid: move, slew, clamp and host trim hold
-  // until the trim is presented, the difference and p one clock longer than
-  // valid, and everything else is noise
+  // Fields of the clocks after a valid: move holds until the trim is
+  // presented, the difference one clock longer than valid, and everything
+  // else is noise
   function automatic servo_cmd_t hold_fields(longint unsigned next_clock);
     servo_cmd_t value;
     value = noise();
     if (!held_on || next_clock > held_clock + COMMIT_DELAY + 1) return value;
     value.move = held.move;
-    value.slew = held.slew;
-    value.clamp = held.clamp;
-    value.host_trim = held.host_trim;
-    if (!held.move && next_clock == held_clock + 1) begin
-      value.tdiff  = held.tdiff;
-      value.gain_p = held.gain_p;
-    end
+    if (!held.move && next_clock == held_clock + 1) value.tdiff = held.tdiff;
     return value;
   endfunction
 
@@ -232,10 +230,10 @@ module tb_servo;
     value.preset = preset;
     value.flush = flush;
     value.tdiff = e;
-    value.gain_p = 5'(p);
-    value.gain_i = 5'(i);
+    value.operand.gains.gain_p = 5'(p);
+    value.operand.gains.gain_i = 5'(i);
     value.slew = 23'(slew);
-    value.clamp = 23'(clamp);
+    value.clamp = 22'(clamp);
     return value;
   endfunction
 
@@ -246,9 +244,9 @@ module tb_servo;
     value.move = 1'b1;
     value.preset = 1'b0;
     value.flush = flush;
-    value.host_trim = 23'(host);
+    value.operand.host_trim = 23'(host);
     value.slew = 23'(slew);
-    value.clamp = 23'(clamp);
+    value.clamp = 22'(clamp);
     return value;
   endfunction
 
@@ -273,7 +271,7 @@ module tb_servo;
 
   // Trim of the reference, once every command in flight has committed
   task automatic settle_and_read(output longint value);
-    idle(ABS_DELAY + 2);
+    idle(CHECK_DELAY + 2);
     value = committed.trim;
   endtask
 
@@ -373,7 +371,7 @@ module tb_servo;
       send(update_cmd(-60_000, 9, 4, 161_000, CLAMP_LIMIT));
       idle(gap);
       flush_alone();
-      idle(ABS_DELAY + 2);
+      idle(CHECK_DELAY + 2);
     end
   endtask
 
@@ -479,7 +477,7 @@ module tb_servo;
     test_limits();
     test_moves_flush();
     test_random(4000);
-    idle(ABS_DELAY + 4);
+    idle(CHECK_DELAY + 4);
     checking = 1'b0;
 
     $display("%0d updates, %0d moves, %0d flushes sent, %0d commands discarded", updates_sent,
