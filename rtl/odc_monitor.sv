@@ -101,8 +101,6 @@ module odc_monitor
 
   // Difference and its one's-complement magnitude
   logic                       diff_valid_r;
-  logic        [  DIFF_W-1:0] diff_r;
-  logic                       diff_keep;
   logic                       diff_neg;
   logic        [  DIFF_W-1:0] diff_ones;
   logic        [ TIMER_W-1:0] state_limit;
@@ -275,12 +273,9 @@ module odc_monitor
   assign o_reg_rsp.hit = reg_hit;
   assign o_reg_rsp.rdata = reg_rdata;
 
-  // Register the difference
-  // The servo reads the difference from here in the two clocks after its
-  // decision, so a later difference is not stored then. It is dropped anyway,
-  // and only an applied difference is compared with the limits.
-  assign diff_keep = rule_diff | (cmd_valid_r & ~cmd_move_r & ~flush);
-
+  // Note the difference and a step for the decision clock
+  // The datagram engine holds the difference for four clocks after its valid,
+  // so the compares and the servo read it there and the monitor keeps no copy.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       diff_valid_r <= 1'b0;
@@ -289,9 +284,6 @@ module odc_monitor
       diff_valid_r <= i_tdiff_valid;
       step_q_r     <= i_step;
     end
-    if (i_tdiff_valid && !diff_keep) begin
-      diff_r <= i_tdiff;
-    end
   end
 
   // Compare the magnitude |e| = diff_ones + diff_neg with the limits
@@ -299,8 +291,8 @@ module odc_monitor
   // Only the limit of the state in force decides, so acquire and track share
   // one compare. Acquire tests |e| > LOCK_THRESH - 1, and a zero threshold
   // never locks.
-  assign diff_neg = diff_r[DIFF_W-1];
-  assign diff_ones = diff_r ^ {DIFF_W{diff_neg}};
+  assign diff_neg = i_tdiff[DIFF_W-1];
+  assign diff_ones = i_tdiff ^ {DIFF_W{diff_neg}};
   assign state_limit = (state_r == TRACK) ? unlock_thresh_r
                                           : TIMER_W'(lock_thresh_r - LOCK_W'(1));
   assign beyond_limit = (diff_ones[DIFF_W-1:TIMER_W] != '0) || exceeds(
@@ -444,7 +436,7 @@ module odc_monitor
     o_servo_cmd.move   = cmd_move_r;
     o_servo_cmd.preset = cmd_preset_r;
     o_servo_cmd.flush  = cmd_flush_r;
-    o_servo_cmd.tdiff  = diff_r;
+    o_servo_cmd.tdiff  = i_tdiff;
     o_servo_cmd.clamp  = clamp_in_force;
     if (cmd_move_r) begin
       o_servo_cmd.operand.host_trim = host_trim_r;
@@ -473,6 +465,11 @@ module odc_monitor
                            status_clear[ST_PHASE-1:0]};
 
 `ifndef SYNTHESIS
+  // The difference holds through its decision and the servo's two reads
+  a_difference_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tdiff_valid |=> $stable(i_tdiff) [* 3]);
+
   // Holdover is reached only when built
   if (!HOLDOVER_EN) begin : g_assert_no_holdover
     a_no_holdover :

@@ -129,13 +129,25 @@ For a difference in clock j that is exactly ``SERVO_LATENCY`` (8) clocks:
    * - j + 10
      - Frequency alarm bit and event show
 
+The datagram engine holds e on ``i_tdiff`` from the clock of
+``i_tdiff_valid`` through the next four clocks (section `Time-datagram
+engine`_). The monitor compares e there and the update reads it there in its
+first two clocks, so no copy of e is kept.
+
 Only one update runs at a time. A difference that arrives fewer than
 ``SERVO_SPACING`` (6) clocks after the last applied difference, while that
 difference's update is still running (it has not been discarded), is dropped
 and sets the sticky bit DROPPED. It changes nothing else, and it does not count
-as an applied difference anywhere in this section. Differences from the
-datagram engine are at least a frame apart, so this happens only when the
-datagram interface breaks its spacing rule.
+as an applied difference anywhere in this section.
+
+Note that the datagram engine never delivers two differences that close
+together, whatever the byte interface does. It delivers a difference 43 clocks
+after the frame end that completes it and drops a frame end that comes before
+the previous delivery, so deliveries are at least 44 clocks apart. It also
+drops a difference whose delivery clock carries a step strobe. The drop for
+spacing and the drop of a difference that arrives with a step (rule 3 below)
+are therefore never reached in the block, and only a testbench that drives
+the monitor directly can reach them.
 
 When a step or a change of state is decided in clock d, every earlier update
 or move that would present its trim in clock d + 2 or later is discarded. A
