@@ -220,9 +220,13 @@ module odc_servo
     if (i_servo_cmd.valid) begin
       gain_p_r      <= i_servo_cmd.operand.gains.gain_p;
       clamp_r       <= i_servo_cmd.clamp;
-      low_bound_r   <= trim_wide - slew_wide;
-      high_bound_r  <= trim_wide + slew_wide;
       windup_base_r <= i_servo_cmd.preset ? WIND_NONE : windup_r;
+    end
+
+    // Bound the new trim around the trim in force
+    if (i_servo_cmd.valid) begin
+      low_bound_r  <= trim_wide - slew_wide;
+      high_bound_r <= trim_wide + slew_wide;
     end
     if (stage_r[2]) begin
       neg_clamp_r <= -SERVO_W'(clamp_r);
