@@ -42,7 +42,6 @@ module odc_servo
   wide_t                      integral_nxt;
   logic signed [  GAIN_W-1:0] gain_p_r;
   logic        [ CLAMP_W-1:0] clamp_r;
-  logic signed [ SERVO_W-1:0] neg_clamp_r;
   wide_t                      low_bound_r;
   wide_t                      high_bound_r;
   windup_e                    windup_base_r;
@@ -118,7 +117,7 @@ module odc_servo
   assign commit = stage_r[STAGES] & ~flush;
 
   assign clamp_wide = wide_t'({1'b0, clamp_r});
-  assign neg_clamp_wide = wide_t'(neg_clamp_r);
+  assign neg_clamp_wide = -clamp_wide;
   assign slew_wide = wide_t'({2'b00, i_servo_cmd.slew});
   assign trim_wide = wide_t'(trim_r);
 
@@ -227,9 +226,6 @@ module odc_servo
     if (i_servo_cmd.valid) begin
       low_bound_r  <= trim_wide - slew_wide;
       high_bound_r <= trim_wide + slew_wide;
-    end
-    if (stage_r[2]) begin
-      neg_clamp_r <= -SERVO_W'(clamp_r);
     end
   end
 

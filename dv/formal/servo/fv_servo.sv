@@ -166,7 +166,6 @@ module fv_servo
         assert (u_dut.high_bound_r == stored_trim + slew_run);
         assert (u_dut.windup_base_r != 2'b11);
       end
-      if (stage != '0 && !stage[2]) assert (WIDE_W'(u_dut.neg_clamp_r) == -clamp_run);
       if (stage[2]) begin
         assert ((integral <= LIMIT) && (integral >= -LIMIT));
         assert ((operand <= SAT_HIGH) && (operand >= SAT_LOW));
