@@ -344,7 +344,10 @@ Registers
 
 A write on the register path in clock w changes the register from clock w + 1.
 Only host writes change these registers. Datagram reads return the same values
-as host reads. Bits not listed read as zero and ignore writes.
+as host reads. Bits not listed read as zero and ignore writes. The limits on
+\|e\| are set in whole nanoseconds, so their fraction bits [7:0] are fixed and
+ignore writes. Every comparison with \|e\| uses the register value as it
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -393,12 +396,12 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``LOCK_THRESH``
      - RW
      - 512
-     - [15:0] lock threshold, 2^-8 ns
+     - [15:0] lock threshold, 2^-8 ns. Bits [7:0] read as zero
    * - 0x07C
      - ``UNLOCK_THRESH``
      - RW
      - 25,600
-     - [23:0] unlock threshold, 2^-8 ns
+     - [23:0] unlock threshold, 2^-8 ns. Bits [7:0] read as zero
    * - 0x080
      - ``LOCK_COUNT``
      - RW
@@ -418,7 +421,7 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``PHASE_ALARM``
      - RW
      - 0xFFFF_FFFF
-     - [31:0] phase alarm limit, 2^-8 ns
+     - [31:0] phase alarm limit, 2^-8 ns. Bits [7:0] read as ones
    * - 0x090
      - ``FREQ_ALARM``
      - RW
