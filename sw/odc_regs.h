@@ -182,9 +182,9 @@
 #define ODC_TRIM_CLAMP_MASK      0x003FFFFFu
 #define ODC_TRIM_CLAMP_MAX       4026531u
 
-/* LOCK_THRESH, UNLOCK_THRESH and LOCK_COUNT */
-#define ODC_LOCK_THRESH_MASK     0x0000FFFFu
-#define ODC_UNLOCK_THRESH_MASK   0x00FFFFFFu
+/* LOCK_THRESH, UNLOCK_THRESH and LOCK_COUNT; the thresholds are set in whole ns */
+#define ODC_LOCK_THRESH_MASK     0x0000FF00u
+#define ODC_UNLOCK_THRESH_MASK   0x00FFFF00u
 #define ODC_LOCK_COUNT_MASK      0x000000FFu
 
 /* REF_TIMEOUT and FREERUN_INTERVAL, in clocks */
@@ -192,7 +192,9 @@
 #define ODC_FREERUN_MASK         0x00FFFFFFu
 #define ODC_FREERUN_MIN          8u
 
-/* FREQ_ALARM */
+/* PHASE_ALARM, set in whole ns with bits [7:0] reading as ones, and FREQ_ALARM */
+#define ODC_PHASE_ALARM_MASK     0xFFFFFF00u
+#define ODC_PHASE_ALARM_FIXED    0x000000FFu
 #define ODC_FREQ_ALARM_MASK      0x003FFFFFu
 
 /* SYNC_CTRL */
