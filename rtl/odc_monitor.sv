@@ -27,6 +27,7 @@ module odc_monitor
   localparam int COUNT_W = LOCK_COUNT_W;
   localparam int TIMER_W = 24;
   localparam int GROUP_W = 9;
+  localparam int NS_LOW = TS_FRAC_W;
 
   localparam logic [CLAMP_W-1:0] CLAMP_MAX = CLAMP_W'(TRIM_CLAMP_MAX);
   localparam logic [TIMER_W-1:0] INTERVAL_MIN = TIMER_W'(FREERUN_MIN);
@@ -35,8 +36,8 @@ module odc_monitor
   localparam logic [WORD_W-1:0] GAIN_RESET = 32'h0208_0409;
   localparam logic [SERVO_W-1:0] SLEW_ACQ_RESET = SERVO_W'(161_000);
   localparam logic [SERVO_W-1:0] SLEW_TRACK_RESET = SERVO_W'(8_000);
-  localparam logic [LOCK_W-1:0] LOCK_THRESH_RESET = LOCK_W'(512);
-  localparam logic [TIMER_W-1:0] UNLOCK_THRESH_RESET = TIMER_W'(25_600);
+  localparam logic [LOCK_W-1:NS_LOW] LOCK_THRESH_RESET = (LOCK_W - NS_LOW)'(2);
+  localparam logic [TIMER_W-1:NS_LOW] UNLOCK_THRESH_RESET = (TIMER_W - NS_LOW)'(100);
   localparam logic [COUNT_W-1:0] LOCK_COUNT_RESET = COUNT_W'(16);
   localparam logic [TIMER_W-1:0] REF_TIMEOUT_RESET = TIMER_W'(32'h0010_0000);
   localparam logic [TIMER_W-1:0] INTERVAL_RESET = TIMER_W'(16_667);
@@ -79,12 +80,12 @@ module odc_monitor
   logic        [ CLAMP_W-1:0] clamp_r;
   logic        [ SERVO_W-1:0] slew_acq_r;
   logic        [ SERVO_W-1:0] slew_track_r;
-  logic        [  LOCK_W-1:0] lock_thresh_r;
-  logic        [ TIMER_W-1:0] unlock_thresh_r;
+  logic        [  LOCK_W-1:NS_LOW] lock_thresh_r;
+  logic        [ TIMER_W-1:NS_LOW] unlock_thresh_r;
   logic        [ COUNT_W-1:0] lock_count_r;
   logic        [ TIMER_W-1:0] ref_timeout_r;
   logic        [ TIMER_W-1:0] interval_r;
-  logic        [  DIFF_W-1:0] phase_alarm_r;
+  logic        [  DIFF_W-1:NS_LOW] phase_alarm_r;
   logic        [ CLAMP_W-1:0] freq_alarm_r;
 
   // Register path
@@ -215,8 +216,10 @@ module odc_monitor
           slew_track_r <= SERVO_W'(merge(WORD_W'(slew_track_r), write_high, mask_high));
         end
         GRP_THRESH: begin
-          lock_thresh_r   <= LOCK_W'(merge(WORD_W'(lock_thresh_r), write_low, mask_low));
-          unlock_thresh_r <= TIMER_W'(merge(WORD_W'(unlock_thresh_r), write_high, mask_high));
+          lock_thresh_r   <= write_low[LOCK_W-1:NS_LOW] & mask_low[LOCK_W-1:NS_LOW]
+              | lock_thresh_r & ~mask_low[LOCK_W-1:NS_LOW];
+          unlock_thresh_r <= write_high[TIMER_W-1:NS_LOW] & mask_high[TIMER_W-1:NS_LOW]
+              | unlock_thresh_r & ~mask_high[TIMER_W-1:NS_LOW];
         end
         GRP_COUNT: begin
           lock_count_r  <= COUNT_W'(merge(WORD_W'(lock_count_r), write_low, mask_low));
@@ -224,7 +227,8 @@ module odc_monitor
         end
         GRP_INTERVAL: begin
           interval_r    <= TIMER_W'(merge(WORD_W'(interval_r), write_low, mask_low));
-          phase_alarm_r <= merge(phase_alarm_r, write_high, mask_high);
+          phase_alarm_r <= write_high[DIFF_W-1:NS_LOW] & mask_high[DIFF_W-1:NS_LOW]
+              | phase_alarm_r & ~mask_high[DIFF_W-1:NS_LOW];
         end
         GRP_FREQ: begin
           freq_alarm_r <= CLAMP_W'(merge(WORD_W'(freq_alarm_r), write_low, mask_low));
@@ -259,9 +263,12 @@ module odc_monitor
         end
       end
       GRP_SLEW: reg_rdata = {WORD_W'(slew_track_r), WORD_W'(slew_acq_r)};
-      GRP_THRESH: reg_rdata = {WORD_W'(unlock_thresh_r), WORD_W'(lock_thresh_r)};
+      GRP_THRESH: begin
+        reg_rdata[WORD_W+:TIMER_W] = {unlock_thresh_r, NS_LOW'(0)};
+        reg_rdata[0+:LOCK_W]       = {lock_thresh_r, NS_LOW'(0)};
+      end
       GRP_COUNT: reg_rdata = {WORD_W'(ref_timeout_r), WORD_W'(lock_count_r)};
-      GRP_INTERVAL: reg_rdata = {phase_alarm_r, WORD_W'(interval_r)};
+      GRP_INTERVAL: reg_rdata = {phase_alarm_r, {NS_LOW{1'b1}}, WORD_W'(interval_r)};
       GRP_FREQ: begin
         reg_hit   = ~i_reg_req.addr[2];
         reg_rdata = {{WORD_W{1'b0}}, WORD_W'(freq_alarm_r)};
@@ -293,8 +300,8 @@ module odc_monitor
   // never locks.
   assign diff_neg = i_tdiff[DIFF_W-1];
   assign diff_ones = i_tdiff ^ {DIFF_W{diff_neg}};
-  assign state_limit = (state_r == TRACK) ? unlock_thresh_r
-                                          : TIMER_W'(lock_thresh_r - LOCK_W'(1));
+  assign state_limit = (state_r == TRACK) ? {unlock_thresh_r, NS_LOW'(0)}
+                                          : TIMER_W'({lock_thresh_r - 1'b1, {NS_LOW{1'b1}}});
   assign beyond_limit = (diff_ones[DIFF_W-1:TIMER_W] != '0) || exceeds(
       {{(DIFF_W - TIMER_W) {1'b0}}, diff_ones[TIMER_W-1:0]},
       {{(DIFF_W - TIMER_W) {1'b0}}, state_limit},
@@ -302,7 +309,7 @@ module odc_monitor
   );
   assign within_lock = (lock_thresh_r != '0) && !beyond_limit;
   assign beyond_unlock = beyond_limit;
-  assign phase_over = exceeds(diff_ones, phase_alarm_r, diff_neg);
+  assign phase_over = exceeds(diff_ones, {phase_alarm_r, {NS_LOW{1'b1}}}, diff_neg);
 
   // Compare the trim of an update with the frequency alarm the same way
   assign trim_neg = i_servo_stat.trim[SERVO_W-1];
