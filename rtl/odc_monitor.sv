@@ -436,8 +436,9 @@ module odc_monitor
   end
 
   // Drive the command from the registers in force in its valid clock
-  // An update takes the gains and slew limit of the state it entered, which is
-  // the state in force by then.
+  // The fields follow the state in force then: free-run for a move, and the
+  // state an update entered. The kind of command is not used to pick them,
+  // because it fans out widely and would start the latest path into the servo.
   always_comb begin
     o_servo_cmd.valid  = cmd_valid_r;
     o_servo_cmd.move   = cmd_move_r;
@@ -445,19 +446,17 @@ module odc_monitor
     o_servo_cmd.flush  = cmd_flush_r;
     o_servo_cmd.tdiff  = i_tdiff;
     o_servo_cmd.clamp  = clamp_in_force;
-    if (cmd_move_r) begin
+    o_servo_cmd.slew   = (state_r == TRACK) ? slew_track_r : slew_acq_r;
+    if (state_r == FREE_RUN) begin
       o_servo_cmd.operand.host_trim = host_trim_r;
-      o_servo_cmd.slew              = slew_acq_r;
     end else if (state_r == TRACK) begin
       o_servo_cmd.operand.gains = '{
           unused: '0,
           gain_i: gain_r[GAIN_TRACK_I],
           gain_p: gain_r[GAIN_TRACK_P]
       };
-      o_servo_cmd.slew = slew_track_r;
     end else begin
       o_servo_cmd.operand.gains = '{unused: '0, gain_i: gain_r[GAIN_ACQ_I], gain_p: gain_r[GAIN_ACQ_P]};
-      o_servo_cmd.slew = slew_acq_r;
     end
   end
 
@@ -519,6 +518,11 @@ module odc_monitor
   a_move_in_free_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     do_move |-> state_r == FREE_RUN && !flush);
+
+  // The state in force at a command's valid clock picks its fields
+  a_fields_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_valid_r |-> cmd_move_r == (state_r == FREE_RUN));
 
   a_update_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
