@@ -151,6 +151,7 @@ module odc_monitor
   logic                       cmd_move_r;
   logic                       cmd_move_nxt;
   logic                       cmd_preset_r;
+  logic                       cmd_track_r;
   logic                       cmd_flush_r;
   logic                       irq_lock_r;
   logic                       irq_phase_r;
@@ -406,6 +407,7 @@ module odc_monitor
       cmd_valid_r      <= 1'b0;
       cmd_move_r       <= 1'b0;
       cmd_preset_r     <= 1'b0;
+      cmd_track_r      <= 1'b0;
       cmd_flush_r      <= 1'b0;
       irq_lock_r       <= 1'b0;
       irq_phase_r      <= 1'b0;
@@ -419,6 +421,7 @@ module odc_monitor
       cmd_valid_r      <= do_update | do_move;
       cmd_move_r       <= cmd_move_nxt;
       cmd_preset_r     <= do_update & (preset_pending_r | (state_r == FREE_RUN) | in_holdover);
+      cmd_track_r      <= do_update & (state_nxt == TRACK);
       cmd_flush_r      <= flush;
 
       // Set sticky bits ahead of a clear in the same clock
@@ -436,9 +439,9 @@ module odc_monitor
   end
 
   // Drive the command from the registers in force in its valid clock
-  // The fields follow the state in force then: free-run for a move, and the
-  // state an update entered. The kind of command is not used to pick them,
-  // because it fans out widely and would start the latest path into the servo.
+  // The slew limit is picked by a flag of its own, because the state and the
+  // kind of command fan out widely and would start the latest path into the
+  // servo's slew bounds.
   always_comb begin
     o_servo_cmd.valid  = cmd_valid_r;
     o_servo_cmd.move   = cmd_move_r;
@@ -446,10 +449,10 @@ module odc_monitor
     o_servo_cmd.flush  = cmd_flush_r;
     o_servo_cmd.tdiff  = i_tdiff;
     o_servo_cmd.clamp  = clamp_in_force;
-    o_servo_cmd.slew   = (state_r == TRACK) ? slew_track_r : slew_acq_r;
-    if (state_r == FREE_RUN) begin
+    o_servo_cmd.slew   = cmd_track_r ? slew_track_r : slew_acq_r;
+    if (cmd_move_r) begin
       o_servo_cmd.operand.host_trim = host_trim_r;
-    end else if (state_r == TRACK) begin
+    end else if (cmd_track_r) begin
       o_servo_cmd.operand.gains = '{
           unused: '0,
           gain_i: gain_r[GAIN_TRACK_I],
@@ -519,10 +522,10 @@ module odc_monitor
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     do_move |-> state_r == FREE_RUN && !flush);
 
-  // The state in force at a command's valid clock picks its fields
+  // The fields of a command are those of the state in force in its valid clock
   a_fields_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_valid_r |-> cmd_move_r == (state_r == FREE_RUN));
+    cmd_valid_r |-> cmd_move_r == (state_r == FREE_RUN) && cmd_track_r == (state_r == TRACK));
 
   a_update_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
