@@ -118,8 +118,10 @@ module odc_servo
 
   assign clamp_wide = wide_t'({1'b0, clamp_r});
   assign neg_clamp_wide = -clamp_wide;
-  assign slew_wide = wide_t'({2'b00, i_servo_cmd.slew});
   assign trim_wide = wide_t'(trim_r);
+
+  // Read the command's slew where it waits until stage 2
+  assign slew_wide = high_bound_r;
 
   // Share one shifter, integral count first
   // The proportional count is picked by the stage flag rather than by the
@@ -223,7 +225,11 @@ module odc_servo
     end
 
     // Bound the new trim around the trim in force
+    // The slew waits in the high bound from valid until stage 2 forms both
+    // bounds, which keeps the monitor's slew select off the adders' path.
     if (i_servo_cmd.valid) begin
+      high_bound_r <= wide_t'({2'b00, i_servo_cmd.slew});
+    end else if (stage_r[2]) begin
       low_bound_r  <= trim_wide - slew_wide;
       high_bound_r <= trim_wide + slew_wide;
     end
@@ -266,7 +272,7 @@ module odc_servo
   wide_t sva_slew_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_servo_cmd.valid) sva_slew_r <= slew_wide;
+    if (i_servo_cmd.valid) sva_slew_r <= wide_t'({2'b00, i_servo_cmd.slew});
   end
 
   a_slew_limit :

@@ -162,9 +162,12 @@ module fv_servo
       assert (age_r <= LAST_AGE);
       if (stage != '0) begin
         assert (WIDE_W'({3'b000, u_dut.clamp_r}) == clamp_run);
+        assert (u_dut.windup_base_r != 2'b11);
+      end
+      if (stage[2]) assert (u_dut.high_bound_r == slew_run);
+      if (stage != '0 && !stage[2]) begin
         assert (u_dut.low_bound_r == stored_trim - slew_run);
         assert (u_dut.high_bound_r == stored_trim + slew_run);
-        assert (u_dut.windup_base_r != 2'b11);
       end
       if (stage[2]) begin
         assert ((integral <= LIMIT) && (integral >= -LIMIT));
