@@ -127,6 +127,9 @@ class odc_frame_model;
   // Byte-interface spacing, in clocks
   localparam int SPACING_MIN = 42;
 
+  // Clocks from a good frame end to the delivery of its difference
+  localparam int TDIFF_DELIVERY = SEQ_BUDGET + 1;
+
   // Datagram engine registers
   logic            [         31:0] delay;
   logic            [         63:0] offset;
@@ -172,6 +175,13 @@ class odc_frame_model;
   ts_t                             frame_comp;
   ts_t                             frame_local;
   int unsigned                     frame_count;
+  longint unsigned                 access_edge;
+
+  // Difference waiting for its delivery clock
+  bit                              diff_pending;
+  longint unsigned                 diff_sof_edge;
+  longint unsigned                 diff_deliver;
+  ts_t                             diff_value;
 
   // Staged writes, reference bytes and read snapshot of the open frame
   logic            [          7:0] stage_delay       [        4];
@@ -267,6 +277,11 @@ class odc_frame_model;
     frame_comp = '0;
     frame_local = '0;
     frame_count = 0;
+    access_edge = 0;
+    diff_pending = 1'b0;
+    diff_sof_edge = 0;
+    diff_deliver = 0;
+    diff_value = '0;
     clear_stage();
     meas_sof_edge = 0;
     meas_frame = 0;
@@ -281,12 +296,31 @@ class odc_frame_model;
     measurements_done = 0;
   endfunction
 
-  // Set a DG_STATUS bit, which also raises the error interrupt
-  function void dg_error(int bit_index, longint unsigned at_edge);
+  // Set a DG_STATUS bit, which also raises the error interrupt; margin is
+  // the clocks after at_edge from which both registers show it
+  function void dg_error(int bit_index, longint unsigned at_edge, int margin = JOB_MARGIN);
     dg_status[bit_index] = 1'b1;
     irq_dg_err = 1'b1;
-    unsettle(REG_DG_STATUS, at_edge + JOB_MARGIN);
-    unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
+    unsettle(REG_DG_STATUS, at_edge + margin);
+    unsettle(REG_IRQ_STATUS, at_edge + margin);
+  endfunction
+
+  // Deliver a waiting difference once its delivery clock has passed. A step
+  // strobe from its start of frame up to the delivery clock drops it with STALE.
+  function void resolve(longint unsigned at_edge);
+    if (!diff_pending || at_edge <= diff_deliver) return;
+    diff_pending = 1'b0;
+    if (step_within(diff_sof_edge, diff_deliver) != 0) begin
+      dg_error(5, diff_deliver, 2);
+      return;
+    end
+    time_diff = saturate32(diff_value);
+    time_diff_open = 1'b0;
+    if (!fits32(diff_value)) dg_error(6, diff_deliver, 2);
+    irq_tdiff = 1'b1;
+    unsettle(REG_TIME_DIFF, diff_deliver + 1);
+    unsettle(REG_IRQ_STATUS, diff_deliver + 1);
+    diffs_applied++;
   endfunction
 
   // Frame-side bits of IRQ_STATUS, the others zero
@@ -500,6 +534,7 @@ class odc_frame_model;
   // Expected 32-bit register at an edge; known is clear while it may still change
   function logic [31:0] reg_value(logic [11:0] addr, longint unsigned at_edge, output bit known);
     logic [63:0] group;
+    resolve(at_edge);
     group = group_value(addr, known);
     if (at_edge < settle[addr[11:3]]) known = 1'b0;
     return addr[2] ? group[63:32] : group[31:0];
@@ -510,7 +545,11 @@ class odc_frame_model;
   // Port-0 start of frame sampled at an edge; a frame end in the same clock
   // counts as the abort that the start of frame causes
   function void sof0(longint unsigned at_edge, ts_t raw, logic [3:0] code);
-    if (end_seen && at_edge < last_end_edge + SPACING_MIN) dg_error(1, at_edge);
+    resolve(at_edge);
+    if (end_seen && at_edge < last_end_edge + SPACING_MIN) begin
+      dg_error(1, at_edge);
+      diff_pending = 1'b0;
+    end
 
     // A start of frame during the previous frame job: the datagram engine
     // opens a frame without a compensated time, the latches ignore it
@@ -649,6 +688,7 @@ class odc_frame_model;
     logic [7:0] rdata;
     predicted = rd;
     rdata = 8'h00;
+    resolve(at_edge + 2);
     if (!frame_open) return rdata;
     if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
 
@@ -667,6 +707,7 @@ class odc_frame_model;
         end
       end else begin
         if (!snap_valid || snap_group != addr[11:3]) begin
+          access_edge = at_edge;
           snap_valid = 1'b1;
           snap_group = addr[11:3];
           snap_data  = group_value(addr, snap_known);
@@ -689,6 +730,7 @@ class odc_frame_model;
         stage_offset[addr[2:0]] = wdata;
         stage_offset_mask[addr[2:0]] = 1'b1;
       end else if (addr >= REG_RX_ARM && addr < REG_RX_ARM + 4) begin
+        access_edge = at_edge;
         dg_arm(at_edge + 2);
       end else begin
         if (dg_ignored != 16'hFFFF) dg_ignored++;
@@ -720,6 +762,8 @@ class odc_frame_model;
   function void frame_end(longint unsigned at_edge, bit ok);
     bit has_diff;
     bit four_byte;
+    longint unsigned commit_edge;
+    resolve(at_edge);
     if (!frame_open) return;
     frame_open = 1'b0;
     if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
@@ -745,34 +789,27 @@ class odc_frame_model;
     end
     if (has_diff) begin
       logic [63:0] written;
-      int stale;
-      ts_t diff;
       for (int i = 0; i < 8; i++) written[8*i+:8] = ref_bytes[i];
       if (four_byte) written[63:32] = '0;
-      diff  = tdiff_job(frame_comp, written, four_byte);
-      stale = step_within(dg_sof_edge, at_edge + JOB_MARGIN);
-      if (stale == 1 && step_within(dg_sof_edge, at_edge) == 0) stale = 2;
+
+      // Drops decided at the frame end request no job; a step strobe after
+      // it drops the difference in its delivery clock
       if (!frame_comp_valid || at_edge + 1 < dg_sof_edge + COMP_MIN) begin
         dg_error(0, at_edge);
       end else if (at_edge + 1 < dg_sof_edge + SEQ_BUDGET + 2) begin
         time_diff_open = 1'b1;
         dg_status_open = 1'b1;
         irq_open = 1'b1;
-      end else if (stale == 1) begin
+      end else if (diff_pending) begin
+        dg_error(1, at_edge);
+      end else if (step_within(dg_sof_edge, at_edge) != 0) begin
         dg_error(5, at_edge);
-      end else if (stale == 2) begin
-        time_diff_open = 1'b1;
-        dg_status_open = 1'b1;
-        irq_open = 1'b1;
       end else begin
-        time_diff = saturate32(diff);
-        time_diff_open = 1'b0;
-        if (!fits32(diff)) dg_error(6, at_edge);
-        irq_tdiff = 1'b1;
-        unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
-        diffs_applied++;
+        diff_pending = 1'b1;
+        diff_sof_edge = dg_sof_edge;
+        diff_deliver = at_edge + TDIFF_DELIVERY;
+        diff_value = tdiff_job(frame_comp, written, four_byte);
       end
-      unsettle(REG_TIME_DIFF, at_edge + JOB_MARGIN);
     end
 
     // Commit the staged delay and offset bytes
@@ -783,19 +820,27 @@ class odc_frame_model;
     if (stage_offset_mask != '0) begin
       for (int i = 0; i < 8; i++) if (stage_offset_mask[i]) offset[8*i+:8] = stage_offset[i];
       unsettle(REG_OFFSET_LO, at_edge + PATH_MARGIN);
-      apply_offset(at_edge + 2);
+
+      // The OFFSET commit is on the path two clocks after the frame end, one
+      // more after a DELAY commit and one more when a byte of this clock made
+      // an access
+      commit_edge = at_edge + 2;
+      if (stage_delay_mask != '0) commit_edge++;
+      if (access_edge == at_edge) commit_edge++;
+      apply_offset(commit_edge);
     end
     clear_stage();
   endfunction
 
-  // Follow OFFSET with the offset in force and request the step
-  function void apply_offset(longint unsigned at_edge);
+  // OFFSET written on the path in clock path_edge: the offset in force
+  // follows at once, and the time steps by the change in clock path_edge + 3
+  function void apply_offset(longint unsigned path_edge);
     logic [63:0] delta;
     delta = ofs_job(offset, offset_in_force);
     offset_in_force = offset;
     if (delta != '0) begin
       step_request.push_back(delta);
-      step_request_edge.push_back(at_edge);
+      step_request_edge.push_back(path_edge + 3);
     end
   endfunction
 

@@ -164,13 +164,13 @@ class odc_latch_model;
     rr_last = RR_LATCH0 - 1;
   endfunction
 
-  // Step strobe in a clock of [from_clock, to_clock]: 1 yes, 0 no, 2 not known
-  function int step_in(longint unsigned from_clock, longint unsigned to_clock);
+  // Step strobe in a clock of [from_clock, to_clock]
+  function bit step_in(longint unsigned from_clock, longint unsigned to_clock);
     foreach (time_base.strobe_edges[i]) begin
       if (time_base.strobe_edges[i] >= from_clock && time_base.strobe_edges[i] <= to_clock)
-        return (time_base.unknown_until > from_clock) ? 2 : 1;
+        return 1'b1;
     end
-    return (time_base.unknown_until > from_clock) ? 2 : 0;
+    return 1'b0;
   endfunction
 
   function void push_irq(longint unsigned edge_number, logic [14:0] bits,
@@ -202,14 +202,12 @@ class odc_latch_model;
 
   // Result of slot s in clock r, written at the end of it
   function void land(int s, longint unsigned r);
-    int stepped_now;
     stamp[s] = converting[s].value;
     stamp_known[s] = converting[s].value_known;
     stamp_edge[s] = converting[s].edge_clock;
     fresh[s] = 1'b1;
-    stepped_now = step_in(converting[s].edge_clock + 1, r);
-    stepped[s] = (stepped_now == 1);
-    stepped_known[s] = (stepped_now != 2) && blur_until[s] == 0;
+    stepped[s] = step_in(converting[s].edge_clock + 1, r);
+    stepped_known[s] = blur_until[s] == 0;
     busy[s] = 1'b0;
     granted[s] = 1'b0;
     result_clock[s] = 0;

@@ -29,7 +29,6 @@ class odc_time_model;
   int signed              trim;
   landing_t               pending       [$];
   segment_t               history       [$];
-  longint unsigned        unknown_until;
   longint unsigned        strobe_edges  [$];
 
   function new();
@@ -44,7 +43,6 @@ class odc_time_model;
     pending.delete();
     history.delete();
     strobe_edges.delete();
-    unknown_until = 0;
     save_segment();
   endfunction
 
@@ -99,8 +97,9 @@ class odc_time_model;
     return 'x;
   endfunction
 
+  // The time of every clock from the first one after reset on is known
   function bit known(longint unsigned x);
-    return x >= unknown_until;
+    return history.size() != 0 && x >= history[0].start_edge;
   endfunction
 
   // Insert a landing, keeping landings of one edge in arrival order
@@ -145,19 +144,6 @@ class odc_time_model;
     add_landing(item);
   endfunction
 
-  // Offset step whose landing is only known to fall before window_end. The
-  // time is taken as stepped at once and flagged unknown until window_end.
-  function void offset_step_window(longint unsigned path_edge, longint unsigned window_end,
-                                   logic [63:0] value);
-    landing_t item;
-    if (value == 0) return;
-    item.land_edge = path_edge + 1;
-    item.kind = LAND_STEP;
-    item.value = value;
-    add_landing(item);
-    if (window_end > unknown_until) unknown_until = window_end;
-  endfunction
-
   function ts_t timestamp(longint unsigned x);
     logic [95:0] now;
     now = at(x);
@@ -187,7 +173,6 @@ class odc_host_model;
     logic [7:0]      strb;
   } dg_write_t;
 
-  localparam int unsigned OFFSET_WINDOW = 64;
   localparam int unsigned DG_STATUS_WINDOW = 8;
   localparam int unsigned RX_DONE_WINDOW = 4;
 
@@ -257,10 +242,6 @@ class odc_host_model;
   int unsigned            servo_step_index;
   longint unsigned        servo_diff_clock             [  $];
   logic            [31:0] servo_diff_value             [  $];
-  longint unsigned        servo_unsure_from            [  $];
-  longint unsigned        servo_unsure_to              [  $];
-  longint unsigned        servo_window_end;
-  bit                     servo_lost;
 
   function new(int unsigned num_ports, bit sync1_en, int unsigned num_latch, bit fine_en,
                bit holdover_en, bit loop_diff_en);
@@ -324,10 +305,6 @@ class odc_host_model;
     servo_step_index = 0;
     servo_diff_clock.delete();
     servo_diff_value.delete();
-    servo_unsure_from.delete();
-    servo_unsure_to.delete();
-    servo_window_end = 0;
-    servo_lost = 1'b0;
   endfunction
 
   function logic [31:0] id_value();
@@ -423,24 +400,11 @@ class odc_host_model;
     add_irq_event(c, 15'(1) << IRQ_TIME_DIFF);
   endfunction
 
-  // Window of an offset step whose landing clock is not known
-  function void servo_unsure_window(longint unsigned from, longint unsigned to);
-    servo_unsure_from.push_back(from);
-    servo_unsure_to.push_back(to);
-  endfunction
-
-  function longint unsigned servo_unsure_end(longint unsigned c);
-    foreach (servo_unsure_from[i])
-    if (c >= servo_unsure_from[i] && c <= servo_unsure_to[i]) return servo_unsure_to[i];
-    return 0;
-  endfunction
-
   // Run the servo through clock last, with a register write in clock last
   function void servo_run(longint unsigned last, bit write_last = 1'b0, logic [11:0] addr = '0,
                           logic [63:0] data = '0, logic [7:0] strb = '0);
-    odc_servo_in_t   in;
-    odc_servo_out_t  out;
-    longint unsigned unsure_end;
+    odc_servo_in_t  in;
+    odc_servo_out_t out;
     while (servo_clock <= last) begin
       in = '{default: '0};
 
@@ -466,12 +430,6 @@ class odc_host_model;
         in.reg_wstrb = strb;
       end
 
-      // An offset step lands somewhere in its window. When the monitor would
-      // act on a step in any clock of the window, its state, the trim and so
-      // the time are no longer predicted, until the next reset.
-      unsure_end = in.step ? servo_unsure_end(servo_clock) : 0;
-      if (unsure_end > servo_window_end) servo_window_end = unsure_end;
-      if (servo_clock <= servo_window_end && in.servo_en && !in.reference) servo_lost = 1'b1;
 
       servo.clock(in, out);
       if (out.trim != servo.trim_presented) time_base.present_trim(servo_clock, out.trim);
@@ -492,7 +450,7 @@ class odc_host_model;
     })
       REG_SYSTIME_LO: begin
         now   = time_base.at(x);
-        known = time_base.known(x) && !servo_lost;
+        known = time_base.known(x);
         return now[95:32];
       end
       REG_OFFSET_LO: return offset;
@@ -585,8 +543,6 @@ class odc_host_model;
     void'(time_base.at(x));
     data = word_value(word);
     if (word == REG_IRQ_STATUS) care = ~{17'b0, irq_unknown};
-    if ((word == REG_SYSTIME_FRAC || word == REG_TRIM) && servo_lost) care = '0;
-    if (word == REG_SERVO_STATUS && servo_lost) care[7:0] = '0;
     if (word == REG_RX_ARM && x < rx_settle_edge) care[0] = 1'b0;
     care &= latch.word_care(word, x);
   endfunction
@@ -645,6 +601,14 @@ class odc_host_model;
     end
   endfunction
 
+  // Every OFFSET write on the path in clock x steps the time by its change,
+  // three clocks later, and a change of zero raises no strobe
+  function void offset_step(longint unsigned x, logic [63:0] delta);
+    longint unsigned strobe_edge;
+    strobe_edge = time_base.host_step(x, delta);
+    if (strobe_edge != 0) add_irq_event(strobe_edge, 15'(1) << IRQ_STEP);
+  endfunction
+
   // Apply a datagram write at the end of its path clock
   function void apply_dg_write(dg_write_t item);
     logic [63:0] old_offset;
@@ -656,12 +620,7 @@ class odc_host_model;
           merge(offset[63:32], item.data[63:32], item.strb[7:4]),
           merge(offset[31:0], item.data[31:0], item.strb[3:0])
         };
-        if (offset != old_offset) begin
-          time_base.offset_step_window(item.path_edge, item.path_edge + OFFSET_WINDOW,
-                                       offset - old_offset);
-          servo_unsure_window(item.path_edge + 1, item.path_edge + OFFSET_WINDOW);
-          irq_event_window(15'(1) << IRQ_STEP, item.path_edge + OFFSET_WINDOW);
-        end
+        offset_step(item.path_edge, offset - old_offset);
       end
       default: begin
         // Arm the current frame once; a later arm of the same frame has no effect
@@ -824,11 +783,7 @@ class odc_host_model;
             merge(offset[63:32], wdata[63:32], wstrb[7:4]),
             merge(offset[31:0], wdata[31:0], wstrb[3:0])
           };
-          if (offset != old_offset) begin
-            time_base.offset_step_window(x, x + OFFSET_WINDOW, offset - old_offset);
-            servo_unsure_window(x + 1, x + OFFSET_WINDOW);
-            irq_event_window(15'(1) << IRQ_STEP, x + OFFSET_WINDOW);
-          end
+          offset_step(x, offset - old_offset);
         end
         REG_SYNC0_START_LO: begin
           sync0_start = {

@@ -121,11 +121,11 @@ endfunction
 function automatic void frame_take_steps();
   while (fmodel.step_request.size() != 0) begin
     logic [63:0] delta;
-    longint unsigned first;
+    longint unsigned strobe_edge;
     delta = fmodel.step_request.pop_front();
-    first = fmodel.step_request_edge.pop_front();
-    ftime.step(first, first + SEQ_BUDGET + 8, delta);
-    fmodel.step(first, first + SEQ_BUDGET + 8);
+    strobe_edge = fmodel.step_request_edge.pop_front();
+    ftime.step(strobe_edge, strobe_edge, delta);
+    fmodel.step(strobe_edge, strobe_edge);
   end
 endfunction
 
@@ -342,6 +342,7 @@ task automatic frame_check_irq(string what, bit strict = 1'b1);
   bit known;
   longint unsigned path_edge;
   frame_apb_read(REG_IRQ_STATUS, data, path_edge);
+  fmodel.resolve(path_edge);
   mask = '0;
   mask[IRQ_RX_DONE] = 1'b1;
   mask[IRQ_TIME_DIFF] = 1'b1;
@@ -376,7 +377,7 @@ task automatic frame_write_fwd(int port, logic [31:0] value);
   fmodel.host_write_fwd(path_edge, port, value);
 endtask
 
-// Write OFFSET low then high; the offset step follows through the sequencer
+// Write OFFSET low then high; the time steps three clocks after the high word
 task automatic frame_write_offset(logic [63:0] value);
   longint unsigned path_edge;
   frame_apb_write(REG_OFFSET_LO, value[31:0], path_edge);
@@ -418,6 +419,7 @@ task automatic frame_resync(logic [63:0] load_ns, logic [31:0] delay_value,
   longint unsigned path_edge;
   frame_apb_write(REG_OFFSET_LO, offset_value[31:0], path_edge);
   frame_apb_write(REG_OFFSET_HI, offset_value[63:32], path_edge);
+  if (offset_value != fmodel.offset) fmodel.step(path_edge + 3, path_edge + 3);
   fmodel.offset = offset_value;
   fmodel.offset_in_force = offset_value;
   fmodel.unsettle(REG_OFFSET_LO, path_edge + 1);
@@ -1924,18 +1926,22 @@ task automatic frame_open_points();
     at = tb_if.cycle + 60;
   end
 
-  // OFFSET and a reference write in one frame: the difference is taken before
-  // the frame's own offset step lands
-  for (int f = 0; f < 2; f++) begin
+  // OFFSET and a reference write in one frame: the frame's own offset step
+  // lands before the delivery clock and drops the difference with STALE. A
+  // commit of the offset in force steps by zero, and the difference is used.
+  for (int f = 0; f < 3; f++) begin
     odc_datagram_t dgs[$];
     ts_t comp;
     logic [3:0] code;
+    logic [63:0] new_offset;
     code = 4'($urandom);
     comp = frame_predict_comp(at, code);
-    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd40, f == 0 ? 8 : 4, 4));
-    dgs.push_back(frame_dg_write(REG_OFFSET_LO, 64'(f + 1) * 64'd123_456, 8, 14));
+    new_offset = (f < 2) ? 64'(f + 1) * 64'd123_456 : fmodel.offset;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd40, f == 1 ? 4 : 8, 4));
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, new_offset, 8, 14));
     done = frame_send(at, code, dgs, 30, 1'b1, fpu);
-    chk.note($sformatf("offset write and %0d-byte reference write in one frame", f == 0 ? 8 : 4));
+    chk.note($sformatf("offset write of %0d ns and %0d-byte reference write in one frame",
+                       new_offset, f == 1 ? 4 : 8));
     clk_rst.before_edge(done + 80);
     frame_check_dg("offset with reference write");
     at = tb_if.cycle + 60;
@@ -2291,7 +2297,7 @@ function automatic logic [63:0] frame_group_expected(logic [11:3] group, longint
   logic [11:0] base;
   base  = {group, 3'b000};
   now   = hmodel.time_base.at(path);
-  known = hmodel.time_base.known(path) && !hmodel.servo_lost;
+  known = hmodel.time_base.known(path);
 
   // A datagram reads the fraction of its own clock, not the host's stored one
   if (base == REG_SYSTIME_FRAC) return {32'h0, now[31:0]};

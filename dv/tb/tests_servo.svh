@@ -20,8 +20,6 @@ odc_host_model   svmodel;
 odc_fpu          servo_fpu;
 bit              servo_env_on = 1'b0;
 bit              servo_irq_check_en = 1'b0;
-longint unsigned servo_latency = 0;
-longint unsigned servo_latency4 = 0;
 servo_frame_t    servo_frames              [$];
 longint unsigned servo_irq_checked;
 longint unsigned servo_last_arrival;
@@ -40,7 +38,7 @@ always @(posedge clk) begin
   longint unsigned now_edge;
   logic            expected;
   bit              known;
-  if (servo_env_on && servo_latency4 != 0 && tb_if.rst_n === 1'b1 && rst_n_prev === 1'b1) begin
+  if (servo_env_on && tb_if.rst_n === 1'b1 && rst_n_prev === 1'b1) begin
     now_edge = tb_if.cycle + 1;
     servo_take_frames(now_edge);
     svmodel.irq_output(now_edge, expected, known);
@@ -57,8 +55,10 @@ always @(posedge clk) begin
 end
 
 // Take the compensated time of each frame at its end, and decide its
-// difference once its result clock has passed: a step strobe from the start
-// of frame to the result clock drops it
+// difference once its delivery clock has passed: a step strobe from the start
+// of frame to the delivery clock drops it. A strobe up to the frame end sets
+// STALE at the frame end, a later one in the delivery clock, and the error
+// event follows one clock after the bit.
 function automatic void servo_take_frames(longint unsigned now_edge);
   foreach (servo_frames[k]) begin
     if (!servo_frames[k].comp_taken && servo_frames[k].end_edge < now_edge) begin
@@ -72,20 +72,25 @@ function automatic void servo_take_frames(longint unsigned now_edge);
     servo_frame_t    item;
     longint unsigned arrival;
     bit              stale;
+    bit              stale_at_end;
     ts_t             diff;
     item = servo_frames.pop_front();
     arrival = servo_arrival(item);
     stale = 1'b0;
+    stale_at_end = 1'b0;
     foreach (svmodel.time_base.strobe_edges[k]) begin
       if (svmodel.time_base.strobe_edges[k] >= item.sof_edge &&
           svmodel.time_base.strobe_edges[k] <= arrival)
         stale = 1'b1;
+      if (svmodel.time_base.strobe_edges[k] >= item.sof_edge &&
+          svmodel.time_base.strobe_edges[k] <= item.end_edge)
+        stale_at_end = 1'b1;
     end
     if (stale) begin
       chk.note($sformatf(
                "difference of clock %0d dropped: a step landed after its start of frame", arrival));
       servo_stale++;
-      svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+      svmodel.add_irq_event((stale_at_end ? item.end_edge : arrival) + 1, 15'(1) << IRQ_DG_ERR);
       continue;
     end
     diff = odc_frame_model::tdiff_job(item.comp, item.written, item.four_byte);
@@ -99,7 +104,7 @@ function automatic void servo_take_frames(longint unsigned now_edge);
              ),
              arrival
              ));
-    if (!odc_frame_model::fits32(diff)) svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+    if (!odc_frame_model::fits32(diff)) svmodel.add_irq_event(arrival + 1, 15'(1) << IRQ_DG_ERR);
     svmodel.servo_difference(arrival, odc_frame_model::saturate32(diff));
     servo_last_arrival = arrival;
     servo_last_tdiff   = int'($signed(odc_frame_model::saturate32(diff)));
@@ -107,9 +112,9 @@ function automatic void servo_take_frames(longint unsigned now_edge);
   end
 endfunction
 
-// A 4-byte difference takes one sequencer operation less than an 8-byte one
+// The difference of a good frame end reaches the servo in its delivery clock
 function automatic longint unsigned servo_arrival(servo_frame_t item);
-  return item.end_edge + (item.four_byte ? servo_latency4 : servo_latency);
+  return item.end_edge + odc_frame_model::TDIFF_DELIVERY;
 endfunction
 
 // Copy the model's time of an edge into the frame time line, so the frame
@@ -214,14 +219,17 @@ task automatic servo_load(logic [63:0] value);
   fmodel.step(apb.last.done_edge + 2, apb.last.done_edge + 2);
 endtask
 
-// Offset write, whose step lands at a clock the specification leaves to the
-// sequencer; wait until it has landed
-task automatic servo_offset(logic [63:0] value);
+// Offset write; its step lands three clocks after the high word is on the
+// path, so path names that clock, or 0 for the next free one
+task automatic servo_offset(logic [63:0] value, longint unsigned path = 0);
   servo_write(REG_OFFSET_LO, value[31:0]);
+  if (path != 0) clk_rst.before_edge(path - 1);
   servo_write(REG_OFFSET_HI, value[63:32]);
+  if (path != 0)
+    chk.check(apb.last.done_edge - 1 == path, $sformatf(
+              "OFFSET_HI on the path in clock %0d, wanted %0d", apb.last.done_edge - 1, path));
   fmodel.host_write_offset(apb.last.done_edge - 1, value);
   frame_take_steps();
-  clk_rst.clocks(svmodel.OFFSET_WINDOW + 4);
 endtask
 
 // Frames
@@ -346,8 +354,7 @@ endtask
 
 // Set up
 
-// Reset the block and the models, then measure the clocks from a frame end
-// to the difference reaching the servo
+// Reset the block and the models
 task automatic servo_setup(logic [14:0] irq_enable = SERVO_IRQ_BITS);
   if (svmodel == null)
     svmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
@@ -359,44 +366,8 @@ task automatic servo_setup(logic [14:0] irq_enable = SERVO_IRQ_BITS);
   frame_setup();
   svmodel.reset(frame_reset_edge);
   servo_env_on = 1'b1;
-  if (servo_latency == 0) begin
-    servo_calibrate(1'b0);
-    servo_calibrate(1'b1);
-    chk.check(servo_latency4 + 1 == servo_latency,
-              "a 4-byte difference arrives one clock before an 8-byte one");
-  end
   servo_write(REG_IRQ_ENABLE, 32'(irq_enable));
   servo_irq_check_en = 1'b1;
-endtask
-
-// The clock of an applied difference is the TIME_DIFF event, two clocks
-// before o_irq rises. It is fixed by the datagram engine and the sequencer,
-// so one frame measures it for the run.
-task automatic servo_calibrate(bit four_byte);
-  longint unsigned end_edge;
-  longint unsigned rise;
-  servo_write(REG_IRQ_ENABLE, 32'(1) << IRQ_TIME_DIFF);
-  end_edge = servo_frame_at(servo_next_sof(), 0, four_byte);
-  rise = 0;
-  while (rise == 0 && tb_if.cycle < end_edge + SEQ_BUDGET + 20) begin
-    @(posedge clk);
-    if (tb_if.irq === 1'b1) rise = tb_if.cycle + 1;
-  end
-  chk.check(rise > end_edge + 2 && rise <= end_edge + SEQ_BUDGET + 3, $sformatf(
-            "TIME_DIFF event within the sequencer's budget after the frame end at %0d", end_edge));
-  if (rise <= end_edge + 2) $fatal(1, "servo_calibrate: no TIME_DIFF event");
-  if (four_byte) servo_latency4 = rise - 2 - end_edge;
-  else servo_latency = rise - 2 - end_edge;
-  chk.note($sformatf(
-           "a %0d-byte difference reaches the servo %0d clocks after its frame end",
-           four_byte ? 4 : 8,
-           rise - 2 - end_edge
-           ));
-
-  // Hand the calibration frame to the model and clear its event
-  servo_take_frames(rise);
-  clk_rst.clocks(2);
-  servo_write(REG_IRQ_STATUS, 32'h7FFF);
 endtask
 
 task automatic servo_finish(string what);
@@ -935,7 +906,7 @@ task automatic servo_spacing();
     sof = end_edge + 42;
   end
   chk.note($sformatf("16 differences %0d clocks apart", 88));
-  clk_rst.before_edge(end_edge + servo_latency + 20);
+  clk_rst.before_edge(end_edge + odc_frame_model::TDIFF_DELIVERY + 20);
   servo_check_all("after close differences");
   chk.check(svmodel.servo.dropped == 0, "no difference dropped at the byte-interface spacing");
   chk.check(svmodel.servo.updates >= 16, "every difference updated");
