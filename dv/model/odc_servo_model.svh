@@ -46,6 +46,15 @@ class odc_servo_model;
     odc_servo_loop_t result;
   } write_t;
 
+  // A trim write decided in one clock, which reads its registers in the next
+  typedef struct {
+    bit          valid;
+    bit          move;
+    bit          track;
+    bit          preset;
+    logic [31:0] e;
+  } start_t;
+
   // Shifted values saturate to the 23-bit signed range
   localparam longint SAT_MAX = 4_194_303;
   localparam longint SAT_MIN = -4_194_304;
@@ -55,16 +64,16 @@ class odc_servo_model;
 
   // Register reset values
   localparam logic [31:0] GAIN_RESET = 32'h0208_0409;
-  localparam logic [22:0] CLAMP_RESET = 23'd4_026_531;
+  localparam logic [21:0] CLAMP_RESET = 22'd4_026_531;
   localparam logic [22:0] SLEW_ACQ_RESET = 23'd161_000;
   localparam logic [22:0] SLEW_TRACK_RESET = 23'd8_000;
   localparam logic [15:0] LOCK_THRESH_RESET = 16'd512;
   localparam logic [23:0] UNLOCK_THRESH_RESET = 24'd25_600;
-  localparam logic [15:0] LOCK_COUNT_RESET = 16'd16;
+  localparam logic [7:0] LOCK_COUNT_RESET = 8'd16;
   localparam logic [23:0] REF_TIMEOUT_RESET = 24'h10_0000;
   localparam logic [23:0] FREERUN_INTERVAL_RESET = 24'd16_667;
   localparam logic [31:0] PHASE_ALARM_RESET = 32'hFFFF_FFFF;
-  localparam logic [22:0] FREQ_ALARM_RESET = 23'd4_026_531;
+  localparam logic [21:0] FREQ_ALARM_RESET = 22'd4_026_531;
 
   bit                     holdover_en;
 
@@ -73,16 +82,16 @@ class odc_servo_model;
   logic            [ 3:0] sticky;
   logic            [22:0] host_trim;
   logic            [31:0] servo_gain;
-  logic            [22:0] trim_clamp;
+  logic            [21:0] trim_clamp;
   logic            [22:0] slew_acq;
   logic            [22:0] slew_track;
   logic            [15:0] lock_thresh;
   logic            [23:0] unlock_thresh;
-  logic            [15:0] lock_count;
+  logic            [ 7:0] lock_count;
   logic            [23:0] ref_timeout;
   logic            [23:0] freerun_interval;
   logic            [31:0] phase_alarm;
-  logic            [22:0] freq_alarm;
+  logic            [21:0] freq_alarm;
 
   // Monitor state
   longint unsigned        now;
@@ -96,8 +105,10 @@ class odc_servo_model;
   longint unsigned        last_update;
   bit                     update_running;
 
-  // Servo state: committed loop values, writes in flight and frequency checks
+  // Servo state: committed loop values, a write about to start, writes in
+  // flight and frequency checks
   odc_servo_loop_t        loop;
+  start_t                 starting;
   write_t                 writes                             [$];
   longint unsigned        freq_check_at                      [$];
   longint                 freq_check_abs                     [$];
@@ -150,6 +161,7 @@ class odc_servo_model;
     last_update = 0;
     update_running = 1'b0;
     loop = '{default: 0};
+    starting = '{default: 0};
     writes.delete();
     freq_check_at.delete();
     freq_check_abs.delete();
@@ -181,7 +193,7 @@ class odc_servo_model;
     return sat(x >>> (-n));
   endfunction
 
-  static function longint clamp_of(logic [22:0] trim_clamp_value);
+  static function longint clamp_of(logic [21:0] trim_clamp_value);
     return (longint'(trim_clamp_value) < TRIM_CLAMP_MAX) ? longint'(trim_clamp_value) :
         longint'(TRIM_CLAMP_MAX);
   endfunction
@@ -226,16 +238,16 @@ class odc_servo_model;
       REG_SERVO_STATUS: return {24'b0, sticky, 2'b00, 2'(state)};
       REG_HOST_TRIM: return {{9{host_trim[22]}}, host_trim};
       REG_SERVO_GAIN: return servo_gain;
-      REG_TRIM_CLAMP: return {9'b0, trim_clamp};
+      REG_TRIM_CLAMP: return {10'b0, trim_clamp};
       REG_SLEW_ACQ: return {9'b0, slew_acq};
       REG_SLEW_TRACK: return {9'b0, slew_track};
       REG_LOCK_THRESH: return {16'b0, lock_thresh};
       REG_UNLOCK_THRESH: return {8'b0, unlock_thresh};
-      REG_LOCK_COUNT: return {16'b0, lock_count};
+      REG_LOCK_COUNT: return {24'b0, lock_count};
       REG_REF_TIMEOUT: return {8'b0, ref_timeout};
       REG_FREERUN_INTERVAL: return {8'b0, freerun_interval};
       REG_PHASE_ALARM: return phase_alarm;
-      REG_FREQ_ALARM: return {9'b0, freq_alarm};
+      REG_FREQ_ALARM: return {10'b0, freq_alarm};
       default: return '0;
     endcase
   endfunction
@@ -254,16 +266,16 @@ class odc_servo_model;
       REG_SERVO_STATUS: return strb[0] ? data[7:4] : 4'h0;
       REG_HOST_TRIM: host_trim = 23'(merge({9'b0, host_trim}, data, strb));
       REG_SERVO_GAIN: servo_gain = merge(servo_gain, data, strb) & 32'h1F1F_1F1F;
-      REG_TRIM_CLAMP: trim_clamp = 23'(merge({9'b0, trim_clamp}, data, strb));
+      REG_TRIM_CLAMP: trim_clamp = 22'(merge({10'b0, trim_clamp}, data, strb));
       REG_SLEW_ACQ: slew_acq = 23'(merge({9'b0, slew_acq}, data, strb));
       REG_SLEW_TRACK: slew_track = 23'(merge({9'b0, slew_track}, data, strb));
       REG_LOCK_THRESH: lock_thresh = 16'(merge({16'b0, lock_thresh}, data, strb));
       REG_UNLOCK_THRESH: unlock_thresh = 24'(merge({8'b0, unlock_thresh}, data, strb));
-      REG_LOCK_COUNT: lock_count = 16'(merge({16'b0, lock_count}, data, strb));
+      REG_LOCK_COUNT: lock_count = 8'(merge({24'b0, lock_count}, data, strb));
       REG_REF_TIMEOUT: ref_timeout = 24'(merge({8'b0, ref_timeout}, data, strb));
       REG_FREERUN_INTERVAL: freerun_interval = 24'(merge({8'b0, freerun_interval}, data, strb));
       REG_PHASE_ALARM: phase_alarm = merge(phase_alarm, data, strb);
-      REG_FREQ_ALARM: freq_alarm = 23'(merge({9'b0, freq_alarm}, data, strb));
+      REG_FREQ_ALARM: freq_alarm = 22'(merge({10'b0, freq_alarm}, data, strb));
       default: ;
     endcase
     return '0;
@@ -317,14 +329,27 @@ class odc_servo_model;
     move_due = d + interval();
   endfunction
 
-  // Start a trim write decided in clock d
-  function void start_write(longint unsigned d, bit is_move, odc_servo_loop_t result);
+  // Start the trim write decided in clock d, in clock d + 1 with the
+  // registers and the trim in force in that clock
+  function void start_write(longint unsigned d);
     write_t item;
     item.decide = d;
-    item.move = is_move;
+    item.move = starting.move;
     item.discarded = 1'b0;
-    item.result = result;
+    if (starting.move)
+      item.result = move(longint'($signed(host_trim)), slew_acq, clamp_now(), loop_ahead());
+    else if (starting.track)
+      item.result = update(longint'($signed(starting.e)), servo_gain[20:16], servo_gain[28:24],
+                           slew_track, clamp_now(), loop_ahead(), starting.preset);
+    else
+      item.result = update(longint'($signed(starting.e)), servo_gain[4:0], servo_gain[12:8],
+                           slew_acq, clamp_now(), loop_ahead(), starting.preset);
     writes.push_back(item);
+    if (!starting.move) begin
+      freq_check_at.push_back(d + FREQ_CHECK_DELAY);
+      freq_check_abs.push_back(item.result.trim < 0 ? -item.result.trim : item.result.trim);
+    end
+    starting.valid = 1'b0;
   endfunction
 
   // Decision of clock d
@@ -334,7 +359,6 @@ class odc_servo_model;
     bit              applied;
     bit              changed;
     longint          e_abs;
-    odc_servo_loop_t result;
     bit              preset;
     longint unsigned d;
     d = now;
@@ -400,37 +424,12 @@ class odc_servo_model;
         preset_pending = 1'b0;
         lost_at = d + timeout();
 
-        // Update with the gains and slew limit of the new state
-        if (state == TRACK)
-          result = update(
-              longint'($signed(
-                  diff_value
-              )),
-              servo_gain[20:16],
-              servo_gain[28:24],
-              slew_track,
-              clamp_now(),
-              loop_ahead(),
-              preset
-          );
-        else
-          result = update(
-              longint'($signed(
-                  diff_value
-              )),
-              servo_gain[4:0],
-              servo_gain[12:8],
-              slew_acq,
-              clamp_now(),
-              loop_ahead(),
-              preset
-          );
-        start_write(d, 1'b0, result);
+        // Update with the gains and slew limit of the new state, read in the
+        // next clock
+        starting = '{valid: 1'b1, move: 1'b0, track: state == TRACK, preset: preset, e: diff_value};
         last_update = d;
         update_running = 1'b1;
         updates++;
-        freq_check_at.push_back(d + FREQ_CHECK_DELAY);
-        freq_check_abs.push_back(result.trim < 0 ? -result.trim : result.trim);
         if (e_abs > longint'(phase_alarm)) begin
           set_bits[PHASE] = 1'b1;
           next_pulses[1]  = 1'b1;
@@ -447,7 +446,7 @@ class odc_servo_model;
 
     // Free-run move when due and still in free-run
     if (prior == FREE_RUN && state == FREE_RUN && d == move_due) begin
-      start_write(d, 1'b1, move(longint'($signed(host_trim)), slew_acq, clamp_now(), loop_ahead()));
+      starting = '{valid: 1'b1, move: 1'b1, track: 1'b0, preset: 1'b0, e: '0};
       move_due = d + interval();
       moves++;
     end
@@ -474,6 +473,9 @@ class odc_servo_model;
     out.irq_phase = pulses[1];
     out.irq_freq = pulses[2];
     out.irq_ref_lost = pulses[3];
+
+    // Start the write decided in the previous clock
+    if (starting.valid) start_write(now - 1);
 
     // Decide
     set_bits = '0;
