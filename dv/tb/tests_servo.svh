@@ -863,6 +863,187 @@ task automatic servo_meet();
   end
 endtask
 
+// Offset steps with the servo enabled on a follower. An OFFSET write on the
+// path in clock w steps the time in clock w + 3, so each case places the high
+// word to land the step strobe in a chosen clock.
+
+// Offset step by delta ns with its strobe in clock strobe
+task automatic servo_offset_step_at(longint signed delta, longint unsigned strobe, string what);
+  chk.note($sformatf("%s: offset step of %0d ns landing in clock %0d", what, delta, strobe));
+  servo_offset(fmodel.offset + 64'(delta), strobe - 3);
+endtask
+
+// Frame with a reference write at a chosen start; returns its delivery clock
+function automatic longint unsigned servo_frame_arrival(longint unsigned sof,
+                                                        longint signed e_target,
+                                                        bit four_byte = 1'b0);
+  void'(servo_frame_at(sof, e_target, four_byte));
+  return servo_arrival(servo_frames[$]);
+endfunction
+
+// State and trim in the clocks that are still ahead, then every register
+// of the case once the difference has settled
+task automatic servo_offset_observe(longint unsigned a, string what);
+  if (tb_if.cycle + 2 <= a + 2)
+    servo_check(REG_SERVO_STATUS, {what, " status after the decision"}, a + 2);
+  if (tb_if.cycle + 2 <= a + 9) servo_check(REG_TRIM, {what, " trim when first read"}, a + 9);
+  if (tb_if.cycle + 2 <= a + 12)
+    servo_check(REG_SERVO_STATUS, {what, " status with the frequency alarm"}, a + 12);
+  if (tb_if.cycle + 1 < a + 20) clk_rst.before_edge(a + 20);
+  servo_check_all(what);
+  frame_check_reg({what, " TIME_DIFF"}, REG_TIME_DIFF);
+  frame_check_reg({what, " DG_STATUS"}, REG_DG_STATUS);
+  frame_clear_dg_status();
+endtask
+
+// Follower in acquire with a long lock count, so every case starts alike
+task automatic servo_offset_start();
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd100, 24'h10_0000);
+  servo_write(REG_PHASE_ALARM, 60_000);
+  servo_write(REG_FREQ_ALARM, 300_000);
+  servo_update(-30_000, "acquire");
+endtask
+
+// An offset step meeting a difference: before the frame, inside it, at its
+// end, on the way to the servo, in its delivery clock and in the clock the
+// monitor decides it. A datagram OFFSET write in the frame of the reference
+// write drops its difference unless it leaves OFFSET as it was.
+task automatic servo_offset_diff();
+  string names[$] = '{"before the start of frame", "at the start of frame", "in mid-frame",
+                      "at the frame end", "after the frame end", "before the delivery clock",
+                      "in the delivery clock", "in the decision clock"};
+  foreach (names[k]) begin
+    longint unsigned sof;
+    longint unsigned a;
+    longint unsigned strobe;
+    servo_offset_start();
+    sof = tb_if.cycle + 30;
+    a = servo_frame_arrival(sof, 4_000 - k * 1_000, k % 2 == 1);
+    case (k)
+      0: strobe = sof - 2;
+      1: strobe = sof;
+      2: strobe = sof + 20;
+      3: strobe = servo_last_end;
+      4: strobe = servo_last_end + 1;
+      5: strobe = a - 1;
+      6: strobe = a;
+      default: strobe = a + 1;
+    endcase
+    servo_offset_step_at((k % 2 == 0) ? 5 : -3, strobe, names[k]);
+    servo_offset_observe(a, {"offset step ", names[k]});
+    servo_update(-200, "next difference");
+    servo_finish("offset and difference");
+  end
+
+  // Datagram OFFSET commits in the frame of the reference write
+  for (int k = 0; k < 3; k++) begin
+    odc_datagram_t   dgs [$];
+    servo_frame_t    item;
+    ts_t             comp;
+    ts_t             written_ts;
+    logic            [3:0] code;
+    logic            [63:0] new_offset;
+    longint unsigned sof;
+    servo_offset_start();
+    new_offset = (k == 2) ? fmodel.offset : fmodel.offset + 64'(7 * (k + 1));
+    chk.note($sformatf("datagram OFFSET write of %0d ns in the frame of a reference write%s",
+                       new_offset, k == 1 ? ", with DELAY" : ""));
+    sof = servo_next_sof();
+    code = 4'($urandom);
+    comp = frame_predict_comp(sof, code);
+    written_ts = comp - ts_t'(2_000) - ts_t'(8'h80);
+    item.sof_edge = sof;
+    item.written = written_ts[71:8];
+    item.four_byte = 1'b0;
+    item.comp = '0;
+    item.comp_taken = 1'b0;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, item.written, 8, 0));
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, new_offset, 8, 10));
+    if (k == 1) dgs.push_back(frame_dg_write(REG_DELAY, 64'(fmodel.delay), 4, 20));
+    item.end_edge = frame_send(sof, code, dgs, 26, 1'b1, servo_fpu);
+    servo_frames.push_back(item);
+    servo_last_end = item.end_edge;
+
+    // The commit is on the path two clocks after the frame end, three after a
+    // DELAY commit, and the host model learns of it as a datagram write
+    svmodel.dg_queue(item.end_edge + ((k == 1) ? 3 : 2), odc_host_model::DG_OFFSET, new_offset,
+                     8'hFF);
+    servo_offset_observe(servo_arrival(item), "datagram OFFSET write with a reference write");
+    servo_update(-200, "next difference");
+    servo_finish("datagram offset and difference");
+  end
+endtask
+
+// An offset step while an update runs, in every clock from the decision to
+// one after its trim is presented, and a step that meets a free-run move
+task automatic servo_offset_update();
+  for (int offset = 2; offset <= 9; offset++) begin
+    longint unsigned a;
+    servo_offset_start();
+    a = servo_frame_arrival(tb_if.cycle + 30, 20_000 - offset * 3_000);
+    servo_offset_step_at((offset % 2 == 0) ? -4 : 6, a + longint'(offset),
+                         $sformatf("%0d clocks after the delivery clock", offset));
+    servo_offset_observe(a, $sformatf("offset step at %0d", offset));
+    servo_update(-500, "update after the step");
+    servo_update(-300, "second update");
+    servo_finish("offset during an update");
+  end
+
+  // Enabled follower still in free-run: an offset step enters acquire and
+  // discards the move in flight, and the first update starts from -trim
+  for (int offset = 0; offset < 8; offset += 3) begin
+    longint unsigned move_clock;
+    servo_setup();
+    servo_write(REG_HOST_TRIM, 23'h08_0000);
+    servo_write(REG_SLEW_ACQ, 20_000);
+    servo_write(REG_FREERUN_INTERVAL, 8);
+    servo_write(REG_CTRL, 32'h1);
+    clk_rst.clocks(40);
+    move_clock = svmodel.servo.move_due;
+    while (move_clock < tb_if.cycle + 12) move_clock += 8;
+    chk.note($sformatf("free-run move decided in clock %0d, offset step %0d clocks later",
+                       move_clock, offset));
+    servo_offset_step_at(-9, move_clock + longint'(offset), "free-run move in flight");
+    clk_rst.clocks(12);
+    servo_check_all($sformatf("step %0d clocks after a move", offset));
+    servo_update(-2_000, "first update after the step");
+    servo_update(1_000, "second update");
+    servo_finish("offset during a move");
+  end
+endtask
+
+// An offset step around the loss of the reference: one clock before, in the
+// clock of the loss, after it, and later in holdover (or in free-run when
+// holdover is not built)
+task automatic servo_offset_holdover();
+  localparam int TIMEOUT = 600;
+  for (int offset = -1; offset <= 2; offset++) begin
+    longint unsigned lost;
+    servo_setup();
+    servo_write(REG_CTRL, 32'h1);
+    servo_program(32'h0208_0409, 161_000, 8_000, 16'd2, TIMEOUT);
+    servo_update(-40_000, "enter acquire");
+    servo_update(100, "small");
+    servo_update(100, "lock");
+    servo_update(-30, "track");
+
+    // The loss is decided R clocks after the decision clock of the last update
+    lost = servo_last_arrival + 1 + TIMEOUT;
+    servo_offset_step_at((offset % 2 == 0) ? 11 : -11, (offset == 2) ? lost + 300 : lost + longint'(offset),
+                         $sformatf("reference lost in clock %0d", lost));
+    servo_check(REG_SERVO_STATUS, "state after the step", tb_if.cycle + 4);
+    servo_check_all("after the step");
+    servo_check(REG_SERVO_STATUS, "state one timeout after the step",
+                servo_last_arrival + 1 + 2 * TIMEOUT + 320);
+    servo_check_all("one timeout after the step");
+    servo_update(-700, "reference back");
+    servo_update(-100, "next");
+    servo_finish("offset and holdover");
+  end
+endtask
+
 // Differences close to the closest spacing the byte interface allows (bytes
 // on consecutive clocks, the frame end in the clock after the last byte, 42
 // clocks from a start of frame to its first byte and from a frame end to the
@@ -913,7 +1094,7 @@ task automatic servo_spacing();
   servo_finish("spacing");
 endtask
 
-// Random differences, gains, clamps, slews, control changes and steps, with
+// Random differences, gains, clamps, slews, control changes, host and offset steps, with
 // reset in mid-run
 task automatic servo_random();
   int unsigned ops;
@@ -965,7 +1146,8 @@ task automatic servo_random();
     end else if (pick < 89) begin
       servo_write(REG_CTRL, ($urandom_range(2) == 0) ? $urandom_range(3) : 1);
     end else if (pick < 92) begin
-      servo_step(longint'($urandom_range(2_000)) - 1_000);
+      if ($urandom_range(1) == 0) servo_step(longint'($urandom_range(2_000)) - 1_000);
+      else servo_offset(fmodel.offset + 64'(longint'($urandom_range(2_000)) - 1_000));
     end else if (pick < 95) begin
       servo_write(REG_SERVO_STATUS, $urandom);
       servo_write(REG_IRQ_STATUS, $urandom);
@@ -1012,6 +1194,9 @@ task automatic run_servo_test(string name, output bit found);
     "servo_spacing": servo_spacing();
     "servo_bounds": servo_bounds();
     "servo_step_result": servo_step_result();
+    "servo_offset_diff": servo_offset_diff();
+    "servo_offset_update": servo_offset_update();
+    "servo_offset_holdover": servo_offset_holdover();
     "servo_random": servo_random();
     default: found = 1'b0;
   endcase
