@@ -296,13 +296,14 @@ class odc_frame_model;
     measurements_done = 0;
   endfunction
 
-  // Set a DG_STATUS bit, which also raises the error interrupt; margin is
-  // the clocks after at_edge from which both registers show it
-  function void dg_error(int bit_index, longint unsigned at_edge, int margin = JOB_MARGIN);
+  // Set a DG_STATUS bit, which also raises the error interrupt. A bit set in
+  // a known clock shows in the next one, and its interrupt event follows one
+  // clock after the bit; otherwise both are open for a job margin.
+  function void dg_error(int bit_index, longint unsigned at_edge, bit exact = 1'b0);
     dg_status[bit_index] = 1'b1;
     irq_dg_err = 1'b1;
-    unsettle(REG_DG_STATUS, at_edge + margin);
-    unsettle(REG_IRQ_STATUS, at_edge + margin);
+    unsettle(REG_DG_STATUS, at_edge + (exact ? 1 : JOB_MARGIN));
+    unsettle(REG_IRQ_STATUS, at_edge + (exact ? 2 : JOB_MARGIN));
   endfunction
 
   // Deliver a waiting difference once its delivery clock has passed. A step
@@ -311,12 +312,12 @@ class odc_frame_model;
     if (!diff_pending || at_edge <= diff_deliver) return;
     diff_pending = 1'b0;
     if (step_within(diff_sof_edge, diff_deliver) != 0) begin
-      dg_error(5, diff_deliver, 2);
+      dg_error(5, diff_deliver, 1'b1);
       return;
     end
     time_diff = saturate32(diff_value);
     time_diff_open = 1'b0;
-    if (!fits32(diff_value)) dg_error(6, diff_deliver, 2);
+    if (!fits32(diff_value)) dg_error(6, diff_deliver, 1'b1);
     irq_tdiff = 1'b1;
     unsettle(REG_TIME_DIFF, diff_deliver + 1);
     unsettle(REG_IRQ_STATUS, diff_deliver + 1);
@@ -769,7 +770,6 @@ class odc_frame_model;
     if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
     end_seen = 1'b1;
     last_end_edge = at_edge;
-    unsettle(REG_DG_STATUS, at_edge + JOB_MARGIN);
     if (!ok) begin
       dg_error(2, at_edge);
       clear_stage();
@@ -803,7 +803,7 @@ class odc_frame_model;
       end else if (diff_pending) begin
         dg_error(1, at_edge);
       end else if (step_within(dg_sof_edge, at_edge) != 0) begin
-        dg_error(5, at_edge);
+        dg_error(5, at_edge, 1'b1);
       end else begin
         diff_pending = 1'b1;
         diff_sof_edge = dg_sof_edge;

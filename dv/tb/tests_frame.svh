@@ -643,6 +643,78 @@ task automatic frame_tdiff();
   chk.check(fmodel.diffs_applied >= 40, "every difference case applied");
 endtask
 
+// Delivery of a difference in clock F + 43: TIME_DIFF before and after it,
+// and STALE for a step strobe on either side of the frame end and of the
+// delivery clock
+task automatic frame_tdiff_delivery();
+  odc_fpu fpu;
+  longint unsigned at;
+  string names[$] = '{"no step", "step in the frame end clock", "step one clock after the frame end",
+                      "step in the delivery clock", "step one clock after delivery",
+                      "4-byte write, no step", "saturated difference, no step"};
+  frame_setup();
+  fpu = new(42, 1'b0);
+  frame_write_delay(32'h0000_0480);
+  at = tb_if.cycle + 80;
+  foreach (names[k]) begin
+    odc_datagram_t dgs[$];
+    longint unsigned done;
+    longint unsigned deliver;
+    longint unsigned strobe;
+    longint unsigned path_edge;
+    logic [3:0] code;
+    ts_t comp;
+    logic [63:0] written;
+
+    // Reference write a few hundred units from the compensated time
+    code = 4'($urandom);
+    comp = frame_predict_comp(at, code);
+    written = comp[71:8] - 64'(k + 2);
+    if (k == 6) written = comp[71:8] - 64'd9_000_000;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, written, (k == 5) ? 4 : 8, 3));
+    done = frame_send(at, code, dgs, 14, 1'b1, fpu);
+    deliver = done + odc_frame_model::TDIFF_DELIVERY;
+    chk.note($sformatf("%s: frame end at edge %0d, delivery in clock %0d", names[k], done, deliver));
+
+    // A host step whose strobe comes in the chosen clock
+    strobe = 0;
+    case (k)
+      1: strobe = done;
+      2: strobe = done + 1;
+      3: strobe = deliver;
+      4: strobe = deliver + 1;
+      default: ;
+    endcase
+    if (strobe != 0) begin
+      frame_apb_write(REG_STEP_LO, 32'd3, path_edge);
+      clk_rst.before_edge(strobe - 4);
+      frame_apb_write(REG_STEP_HI, 32'd0, path_edge);
+      chk.check_eq("STEP_HI path clock", path_edge, strobe - 3);
+      ftime.step(strobe, strobe, 64'd3);
+      fmodel.step(strobe, strobe);
+    end
+
+    // TIME_DIFF holds its old value in the delivery clock and shows the new
+    // one from the next
+    if (tb_if.cycle + 2 <= deliver) begin
+      clk_rst.before_edge(deliver - 1);
+      frame_check_reg({names[k], ": TIME_DIFF in the delivery clock"}, REG_TIME_DIFF);
+      chk.check_eq("TIME_DIFF read path clock", apb.last.setup_edge + apb.last.waits, deliver);
+    end else begin
+      clk_rst.before_edge(deliver);
+    end
+    frame_check_reg({names[k], ": TIME_DIFF after delivery"}, REG_TIME_DIFF);
+    frame_check_reg({names[k], ": DG_STATUS after delivery"}, REG_DG_STATUS);
+    clk_rst.clocks(4);
+    frame_check_irq(names[k]);
+    frame_check_dg(names[k]);
+    frame_clear_dg_status();
+    at = tb_if.cycle + 60;
+  end
+  frame_finish();
+  chk.check(fmodel.diffs_applied >= 4, "differences delivered");
+endtask
+
 // Datagram commit and APB write of DELAY or OFFSET meeting around one clock
 task automatic frame_meet();
   odc_fpu fpu;
@@ -2537,6 +2609,7 @@ task automatic run_frame_test(string name, output bit found);
   case (name)
     "frame_systime_read": frame_systime_read();
     "frame_tdiff": frame_tdiff();
+    "frame_tdiff_delivery": frame_tdiff_delivery();
     "frame_meet": frame_meet();
     "frame_bad_abort": frame_bad_abort();
     "frame_ref_rw": frame_ref_rw();
