@@ -489,6 +489,11 @@ task automatic servo_freerun();
   interval = 60;
   servo_write(REG_SLEW_ACQ, slew);
   servo_write(REG_FREERUN_INTERVAL, interval);
+
+  // Wait for the first move, 16,667 clocks after reset, so every target
+  // below runs at the programmed interval
+  chk.note($sformatf("first free-run move due in clock %0d", svmodel.servo.move_due));
+  clk_rst.before_edge(svmodel.servo.move_due + 2);
   foreach (targets[k]) begin
     if (k == 3) servo_write(REG_TRIM_CLAMP, 1_500_000);
     if (k == 4) begin
@@ -922,7 +927,7 @@ task automatic servo_offset_diff();
     sof = tb_if.cycle + 30;
     a = servo_frame_arrival(sof, 4_000 - k * 1_000, k % 2 == 1);
     case (k)
-      0: strobe = sof - 2;
+      0: strobe = sof - 1;
       1: strobe = sof;
       2: strobe = sof + 20;
       3: strobe = servo_last_end;

@@ -60,17 +60,24 @@ simulator, `-f dv/unit/servo/files.f --top tb_servo --seed N`, and a top-level t
 
 ## Open points
 
-- The clock in which a difference reaches the servo is measured once per run from the `IRQ_TIME_DIFF`
-  event of a calibration frame (8-byte and 4-byte), because the specification fixes the sequencer's
-  timing but not the clock in which the datagram engine raises the time-difference job after the frame
-  end. Every later result clock is then checked to the clock through the trim, the state, the
-  interrupts and the time, and the 4-byte result is checked to come one clock before the 8-byte one (one
-  sequencer operation less).
 - A difference closer than `SERVO_SPACING` to the previous one cannot come from a datagram interface that
   keeps its spacing rules (about 88 clocks apart at the closest, `servo_spacing`), so the monitor's drop
   for spacing and its DROPPED bit are only reached in the servo unit testbench through the servo's busy
   flag, and not at the top level.
-- The host model predicts an offset step only within a window of 64 clocks. When the monitor would act on
-  a step somewhere in such a window (servo enabled, node not the reference), the model stops predicting
-  the monitor state, the trim and the time until the next reset, and the tests compare them no longer.
-  The servo tests avoid offset steps while the servo is enabled.
+- A datagram `OFFSET` commit cannot land its step while the update of an earlier difference runs: the
+  commit of a frame is on the path at least two clocks after its own frame end, and the spacing rules put
+  that frame end at least 84 clocks after the previous one, whose update ends 51 clocks after its frame
+  end. `servo_offset_update` therefore meets updates with host `OFFSET` writes only, and
+  `servo_offset_diff` covers the datagram commit in the frame of the reference write.
+
+## Resolved by the specification
+
+- The clock in which a difference reaches the servo was measured once per run from a calibration frame.
+  Section Time-datagram engine, subsection Reference writes, now delivers every difference in clock
+  F + 43 after a good frame end sampled at edge F, and the tests predict it from there.
+- The model knew the landing clock of an offset step only within a 64-clock window, and stopped
+  predicting the monitor, the trim and the time when the servo might act on such a step, so the servo
+  tests avoided offset steps with the servo enabled. Section Time base, subsection Load, step and offset
+  step, now lands every `OFFSET` write three clocks after it is on the register path, and
+  `servo_offset_diff`, `servo_offset_update`, `servo_offset_holdover` and `servo_random` check offset
+  steps with the servo enabled on a follower to the clock.
