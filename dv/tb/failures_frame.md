@@ -44,7 +44,9 @@ spacing violation sets SPACING and is otherwise processed as usual.
 
 | Point | Where it is settled | Test | RTL |
 |---|---|---|---|
-| A frame that writes `OFFSET` and makes a reference write | Time-datagram engine, Requests that meet | `frame_open_points`, `frame_ref_rw` | agrees |
+| A frame that writes `OFFSET` and makes a reference write: its own offset step drops the difference with STALE, unless the commit leaves `OFFSET` as it was | Time-datagram engine, Requests that meet | `frame_open_points`, `frame_ref_rw` | agrees |
+| A difference delivered in clock F + 43, `TIME_DIFF` read in that clock and the next, and a step strobe in the frame end clock, one clock after it, in the delivery clock and one clock after it | Time-datagram engine, Reference writes | `frame_tdiff_delivery` | agrees |
+| Each `OFFSET` write steps the time three clocks after it is on the register path | Time base, Load, step and offset step | `frame_meet`, `frame_random`, `servo_offset_diff` | agrees |
 | A read of system time between reads of one group | Time-datagram engine, Reads of other registers | `frame_open_points` | agrees |
 | A converter event exactly on an interval boundary (now >=) | Timestamps and phase codes | `frame_open_points` | agrees |
 | SPACING for a frame end in the clock of a start of frame | Time-datagram engine, Frame context | `frame_end_meets_sof` | agrees |
