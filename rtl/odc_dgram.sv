@@ -540,7 +540,7 @@ module odc_dgram
   assign o_dg_rvalid   = rvalid_r;
   assign o_delay       = delay_r;
   assign o_offset      = offset_r;
-  assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference;
+  assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference && i_rst_n;
   assign o_tdiff       = comp_r[31:0];
   assign o_irq_tdiff   = tdiff_raise;
   assign o_irq_err     = irq_err_r;
@@ -605,6 +605,11 @@ module odc_dgram
   // A difference is raised only in the fixed clock after the frame end
   a_tdiff_fixed_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_tdiff |-> since_end_r == DELIVER_AT);
+
+  // Differences come at least 44 clocks apart, which the monitor relies on
+  a_tdiff_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq_tdiff |=> !o_irq_tdiff [* SEQ_BUDGET + 1]);
 
   // The path holds the group of the last datagram read, which serves as the snapshot
   a_path_snapshot_held :

@@ -99,7 +99,13 @@ path sees it from clock F + 44. When ``CTRL.reference`` is 0 in the delivery
 clock, ``o_tdiff_valid`` is high in that same clock as ``o_irq_tdiff`` with
 ``o_tdiff`` equal to the new ``TIME_DIFF``, and the servo uses it, saturated
 values included. A reference node updates ``TIME_DIFF`` for status and never
-raises ``o_tdiff_valid``. RANGE is set in the delivery clock too.
+raises ``o_tdiff_valid``. RANGE is set in the delivery clock too. ``o_tdiff``
+keeps the delivered value for at least the four clocks after the delivery
+clock, because the next frame's compensated time, the first value to replace
+it, arrives no earlier than five clocks after that frame's start, which the
+spacing puts no earlier than clock F + 42. A new difference starts only at a
+frame end after the delivery clock of the previous one, so deliveries are at
+least 44 clocks apart.
 
 A difference is dropped, without writing ``TIME_DIFF``, in these cases:
 
@@ -229,7 +235,8 @@ Offset and delay
 ``OFFSET`` is a signed 64-bit register in ns, and ``DELAY`` is the propagation
 delay in unsigned ``{ns[23:0], frac[7:0]}``. ``o_delay`` is the ``DELAY``
 register, and the offset in force, ``o_offset``, is the ``OFFSET`` register.
-The frame and port jobs read both when they are granted.
+The frame job reads ``DELAY`` when it is granted, and the frame and port jobs
+read the offset in force while they run (section `Arithmetic sequencer`_).
 
 Every write of ``OFFSET`` on the register path steps the system time by the
 new value minus the old one (section `Time base`_). A write on the path in
@@ -243,10 +250,13 @@ its own write, and nothing is merged or queued. A write that leaves
 ``OFFSET`` unchanged steps by zero, so it raises no step strobe.
 
 The new offset is in force from clock c + 1 and the new time from clock
-c + 3. A frame or port job granted in clock c + 1 or c + 2 takes the new offset
-with a capture of the old time, but its last result comes after the step
-strobe, so the measurement that holds it is flagged invalid (section `Port
-receive latches`_, subsection Steps during a measurement).
+c + 3. A frame or port job that reads the offset in clock c + 1 or later with a
+time captured before clock c + 3 mixes the new offset with the old time, and
+one that reads it on both sides of clock c can take a half of each. Every
+such job reads the offset at least two clocks before its last result, so that
+result comes in or after the step strobe, and the measurement that holds it
+is flagged invalid (section `Port receive latches`_, subsection Steps during a
+measurement).
 
 Byte-interface spacing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -390,4 +400,5 @@ pipeline. A strobe sampled four edges before the first edge that samples
 later strobe taken before or during reset returns one.
 ``OFFSET`` returns to zero, and a reset drops an offset step that has not
 landed, as it drops every request of the time base. A difference that waits
-for its delivery clock is dropped without setting a status bit.
+for its delivery clock is dropped without setting a status bit, and
+``o_tdiff_valid`` is low in every clock in which ``i_rst_n`` is low.
