@@ -482,11 +482,27 @@ class odc_frame_model;
         known = !rx_invalid_open;
         return {rx_status(), 30'h0, host_pending, meas_armed};
       end
-      12'h108: return rx0;
-      12'h110: return num_ports > 2 ? {rxk[2], rxk[1]} : (num_ports > 1 ? {32'h0, rxk[1]} : 64'h0);
-      12'h118: return {rx_frac_word(), num_ports > 3 ? rxk[3] : 32'h0};
-      12'h120: return loop_diff_en ? {loopk[2], loopk[1]} : 64'h0;
-      12'h128: return loop_diff_en ? {32'h0, loopk[3]} : 64'h0;
+      // The values of a measurement flagged INVALID are not specified
+      12'h108: begin
+        known = !rx_invalid;
+        return rx0;
+      end
+      12'h110: begin
+        known = !rx_invalid || num_ports < 2;
+        return num_ports > 2 ? {rxk[2], rxk[1]} : (num_ports > 1 ? {32'h0, rxk[1]} : 64'h0);
+      end
+      12'h118: begin
+        known = !rx_invalid;
+        return {rx_frac_word(), num_ports > 3 ? rxk[3] : 32'h0};
+      end
+      12'h120: begin
+        known = !rx_invalid || !loop_diff_en || num_ports < 2;
+        return loop_diff_en ? {loopk[2], loopk[1]} : 64'h0;
+      end
+      12'h128: begin
+        known = !rx_invalid || !loop_diff_en || num_ports < 4;
+        return loop_diff_en ? {32'h0, loopk[3]} : 64'h0;
+      end
       12'h130: return loop_diff_en ? {fwd[2], fwd[1]} : 64'h0;
       12'h138: return loop_diff_en ? {32'h0, fwd[3]} : 64'h0;
       default: begin

@@ -305,6 +305,12 @@ task automatic frame_check_rx(string what, bit strict = 1'b1);
            ));
   frame_check_reg({what, " RX_ARM"}, REG_RX_ARM, strict);
   frame_check_reg({what, " RX_STATUS"}, REG_RX_STATUS, strict);
+
+  // A measurement flagged INVALID leaves its values unspecified
+  if (fmodel.rx_invalid) begin
+    chk.note($sformatf("%s: measurement flagged INVALID, its values are not compared", what));
+    return;
+  end
   frame_check_reg({what, " RX0_LO"}, REG_RX0_LO, strict);
   frame_check_reg({what, " RX0_HI"}, REG_RX0_HI, strict);
   frame_check_reg({what, " RX1"}, REG_RX1, strict);
@@ -1225,7 +1231,7 @@ task automatic frame_step_mid();
     at = tb_if.cycle + 60;
   end
 
-  for (int f = 0; f < 7; f++) begin
+  for (int f = 0; f < 8; f++) begin
     odc_datagram_t dgs[$];
     longint unsigned done;
     ts_t comp;
@@ -1245,13 +1251,14 @@ task automatic frame_step_mid();
       2, 3: frame_host_step(-64'd777);
       4: frame_host_load(64'h0000_0123_4567_89AB);
       5: frame_host_step(64'd0);
-      default: frame_write_offset(fmodel.offset);
+      6: frame_write_offset(fmodel.offset);
+      default: frame_write_offset(fmodel.offset + 64'd2_500);
     endcase
     chk.note($sformatf(
              "frame %0d: %s in the middle",
              f,
              f < 4 ? "host step" : (f == 4 ? "load" : (f == 5 ? "zero step" :
-                       "rewrite of the offset in force"))
+                       (f == 6 ? "rewrite of the offset in force" : "offset step")))
              ));
     clk_rst.before_edge(done + 60);
     frame_check_dg("after mid-frame step");
