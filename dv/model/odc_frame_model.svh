@@ -177,6 +177,11 @@ class odc_frame_model;
   int unsigned                     frame_count;
   longint unsigned                 access_edge;
 
+  // Datagram arm on its way to the port latches, which it reaches two clocks
+  // after its byte, after a port-0 start of frame of that clock
+  bit                              arm_pending;
+  longint unsigned                 arm_edge;
+
   // Difference waiting for its delivery clock
   bit                              diff_pending;
   longint unsigned                 diff_sof_edge;
@@ -278,6 +283,8 @@ class odc_frame_model;
     frame_local = '0;
     frame_count = 0;
     access_edge = 0;
+    arm_pending = 1'b0;
+    arm_edge = 0;
     diff_pending = 1'b0;
     diff_sof_edge = 0;
     diff_deliver = 0;
@@ -748,13 +755,23 @@ class odc_frame_model;
         stage_offset_mask[addr[2:0]] = 1'b1;
       end else if (addr >= REG_RX_ARM && addr < REG_RX_ARM + 4) begin
         access_edge = at_edge;
-        dg_arm(at_edge + 2);
+        arm_pending = 1'b1;
+        arm_edge = at_edge + 2;
       end else begin
         if (dg_ignored != 16'hFFFF) dg_ignored++;
         dg_error(7, at_edge);
       end
     end
     return rdata;
+  endfunction
+
+  // Deliver a datagram arm whose clock has come, once every event sampled at
+  // that edge has been taken
+  function void advance(longint unsigned at_edge);
+    if (arm_pending && at_edge >= arm_edge) begin
+      arm_pending = 1'b0;
+      dg_arm(arm_edge);
+    end
   endfunction
 
   // Datagram arm of the current frame

@@ -77,7 +77,10 @@ endfunction
 function automatic void frame_sample(longint unsigned at_edge);
   frame_stim_t s;
   ts_t raw;
-  if (!fstim.exists(at_edge)) return;
+  if (!fstim.exists(at_edge)) begin
+    fmodel.advance(at_edge);
+    return;
+  end
   s = fstim[at_edge];
   if (at_edge >= frame_reset_from && at_edge <= frame_reset_to) begin
     // Inputs sampled in reset are ignored by the block
@@ -99,6 +102,7 @@ function automatic void frame_sample(longint unsigned at_edge);
     if (s.sof_valid[k]) fmodel.sofk(at_edge, k, raw, s.sof_phase[k]);
   end
   if (s.dg_valid && !(s.dg_frame_end && !s.sof_valid[0])) frame_sample_byte(at_edge, s);
+  fmodel.advance(at_edge);
   frame_take_steps();
   fstim.delete(at_edge);
 endfunction
