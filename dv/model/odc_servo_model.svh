@@ -269,12 +269,12 @@ class odc_servo_model;
       REG_TRIM_CLAMP: trim_clamp = 22'(merge({10'b0, trim_clamp}, data, strb));
       REG_SLEW_ACQ: slew_acq = 23'(merge({9'b0, slew_acq}, data, strb));
       REG_SLEW_TRACK: slew_track = 23'(merge({9'b0, slew_track}, data, strb));
-      REG_LOCK_THRESH: lock_thresh = 16'(merge({16'b0, lock_thresh}, data, strb));
-      REG_UNLOCK_THRESH: unlock_thresh = 24'(merge({8'b0, unlock_thresh}, data, strb));
+      REG_LOCK_THRESH: lock_thresh = 16'(merge({16'b0, lock_thresh}, data, strb)) & 16'hFF00;
+      REG_UNLOCK_THRESH: unlock_thresh = 24'(merge({8'b0, unlock_thresh}, data, strb)) & 24'hFF_FF00;
       REG_LOCK_COUNT: lock_count = 8'(merge({24'b0, lock_count}, data, strb));
       REG_REF_TIMEOUT: ref_timeout = 24'(merge({8'b0, ref_timeout}, data, strb));
       REG_FREERUN_INTERVAL: freerun_interval = 24'(merge({8'b0, freerun_interval}, data, strb));
-      REG_PHASE_ALARM: phase_alarm = merge(phase_alarm, data, strb);
+      REG_PHASE_ALARM: phase_alarm = merge(phase_alarm, data, strb) | 32'hFF;
       REG_FREQ_ALARM: freq_alarm = 22'(merge({10'b0, freq_alarm}, data, strb));
       default: ;
     endcase

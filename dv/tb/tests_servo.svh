@@ -237,13 +237,14 @@ endtask
 // Schedule a frame whose 8-byte (or 4-byte) reference write makes a
 // difference near e_target; returns the edge that samples its frame end
 function automatic longint unsigned servo_frame_at(longint unsigned sof_edge,
-                                                   longint signed e_target, bit four_byte = 1'b0);
+                                                   longint signed e_target, bit four_byte = 1'b0,
+                                                   int code_choice = -1);
   odc_datagram_t       dgs        [$];
   servo_frame_t        item;
   ts_t                 comp;
   ts_t                 written_ts;
   logic          [3:0] code;
-  code = 4'($urandom);
+  code = (code_choice < 0) ? 4'($urandom) : 4'(code_choice);
   comp = frame_predict_comp(sof_edge, code);
   written_ts = comp - ts_t'(e_target) - ts_t'(8'h80);
   item.sof_edge = sof_edge;
@@ -595,40 +596,58 @@ task automatic servo_lock();
   servo_finish("lock");
 endtask
 
-// Difference of the last scheduled frame, known once its start of frame has
-// been stamped
-task automatic servo_diff_known(longint signed e_target, output longint unsigned arrival,
-                                output longint e_abs);
-  ts_t diff;
-  servo_diff(e_target, arrival);
-  clk_rst.before_edge(servo_frames[$].sof_edge + 2);
-  diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written,
-                                    servo_frames[$].four_byte);
-  e_abs = longint'($signed(odc_frame_model::saturate32(diff)));
-  if (e_abs < 0) e_abs = -e_abs;
+// Frame whose difference is exactly e: its start of frame and phase code are
+// picked so that the compensated time has the fraction that e needs
+task automatic servo_diff_exact(longint signed e, output longint unsigned arrival);
+  longint unsigned first;
+  longint unsigned sof;
+  int              code;
+  ts_t             comp;
+  ts_t             diff;
+  first = servo_next_sof() + 4;
+  sof = 0;
+  code = 0;
+  for (longint unsigned edge_num = first; sof == 0 && edge_num < first + 64; edge_num++) begin
+    for (int c = 0; c < 16 && sof == 0; c++) begin
+      comp = frame_predict_comp(edge_num, 4'(c));
+      if (comp[7:0] == 8'(e + 128)) begin
+        sof  = edge_num;
+        code = c;
+      end
+    end
+  end
+  chk.check(sof != 0, $sformatf("start of frame found for a difference of exactly %0d", e));
+  if (sof == 0) sof = first;
+  void'(servo_frame_at(sof, e, 1'b0, code));
+  arrival = servo_arrival(servo_frames[$]);
+  clk_rst.before_edge(sof + 2);
+  diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written, 1'b0);
+  chk.check_eq("difference exactly as planned", 32'(odc_frame_model::saturate32(diff)), 32'(e));
 endtask
 
-// Thresholds and alarm limits equal to the value they compare with, and one below
+// Thresholds and alarm limits equal to |e| and one unit either side of it.
+// The thresholds hold whole nanoseconds and the phase limit reads 255 in its
+// fraction, so each difference is placed on one of those values.
 task automatic servo_bounds();
   longint unsigned arrival;
-  longint e_abs;
   longint trim_abs;
   servo_setup();
   servo_write(REG_CTRL, 32'h1);
   servo_program(32'h0208_0409, 161_000, 8_000, 16'd1, 24'h10_0000);
   servo_update(-3_000, "acquire");
   for (int k = 0; k < 2; k++) begin
-    chk.note(k == 0 ? "lock threshold equal to |e|" : "lock threshold one above |e|");
-    servo_diff_known(-(400 + k * 300), arrival, e_abs);
-    servo_write(REG_LOCK_THRESH, e_abs + k);
-    servo_write(REG_PHASE_ALARM, e_abs - k);
+    chk.note(k == 0 ? "lock threshold equal to |e|, phase limit one below" :
+                      "lock threshold one above |e|, phase limit equal");
+    servo_diff_exact(-(512 - k), arrival);
+    servo_write(REG_LOCK_THRESH, 512);
+    servo_write(REG_PHASE_ALARM, 256);
     clk_rst.before_edge(arrival - 2);
     servo_observe(arrival, "lock threshold");
   end
   for (int k = 0; k < 2; k++) begin
     chk.note(k == 0 ? "unlock threshold equal to |e|" : "unlock threshold one below |e|");
-    servo_diff_known(-(5_000 + k * 300), arrival, e_abs);
-    servo_write(REG_UNLOCK_THRESH, e_abs - k);
+    servo_diff_exact(-(5_120 + k), arrival);
+    servo_write(REG_UNLOCK_THRESH, 5_120);
     clk_rst.before_edge(arrival - 2);
     servo_observe(arrival, "unlock threshold");
   end
