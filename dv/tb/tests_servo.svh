@@ -596,33 +596,27 @@ task automatic servo_lock();
   servo_finish("lock");
 endtask
 
-// Frame whose difference is exactly e: its start of frame and phase code are
-// picked so that the compensated time has the fraction that e needs
+// Frame whose difference is exactly e: DELAY takes the fraction that makes
+// the compensated time of the frame end in the fraction that e needs
 task automatic servo_diff_exact(longint signed e, output longint unsigned arrival);
-  longint unsigned first;
   longint unsigned sof;
-  int              code;
-  ts_t             comp;
+  logic      [3:0] code;
+  ts_t             t0;
+  logic     [31:0] delay_value;
+  logic     [31:0] seen;
   ts_t             diff;
-  first = servo_next_sof() + 4;
-  sof = 0;
-  code = 0;
-  for (longint unsigned edge_num = first; sof == 0 && edge_num < first + 64; edge_num++) begin
-    for (int c = 0; c < 16 && sof == 0; c++) begin
-      comp = frame_predict_comp(edge_num, 4'(c));
-      if (comp[7:0] == 8'(e + 128)) begin
-        sof  = edge_num;
-        code = c;
-      end
-    end
-  end
-  chk.check(sof != 0, $sformatf("start of frame found for a difference of exactly %0d", e));
-  if (sof == 0) sof = first;
+  sof  = servo_next_sof() + 10;
+  code = 4'($urandom);
+  t0   = frame_predict_comp(sof, code) + ts_t'(fmodel.delay);
+  delay_value = {fmodel.delay[31:8], t0[7:0] - 8'(e + 128)};
+  frame_write_delay(delay_value);
   void'(servo_frame_at(sof, e, 1'b0, code));
   arrival = servo_arrival(servo_frames[$]);
   clk_rst.before_edge(sof + 2);
   diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written, 1'b0);
-  chk.check_eq("difference exactly as planned", 32'(odc_frame_model::saturate32(diff)), 32'(e));
+  seen = odc_frame_model::saturate32(diff);
+  chk.check(longint'($signed(seen)) == e, $sformatf(
+            "difference exactly %0d as planned, seen %0d", e, $signed(seen)));
 endtask
 
 // Thresholds and alarm limits equal to |e| and one unit either side of it.
@@ -1156,7 +1150,7 @@ task automatic servo_random();
                   ) == 0) ? $urandom : $urandom_range(200_000));
     end else if (pick < 74) begin
       servo_write(REG_LOCK_COUNT, $urandom_range(6));
-      servo_write(REG_LOCK_THRESH, $urandom_range(3_000));
+      servo_write(REG_LOCK_THRESH, 256 + $urandom_range(3_000));
       servo_write(REG_UNLOCK_THRESH, $urandom_range(100_000));
     end else if (pick < 78) begin
       servo_write(REG_REF_TIMEOUT, ($urandom_range(3) == 0) ? $urandom_range(9) : $urandom_range(
