@@ -1850,6 +1850,44 @@ task automatic frame_arm_meet();
   frame_finish();
 endtask
 
+// A further datagram arm of an armed frame whose byte comes one or two clocks
+// before an aborting port-0 start of frame: the arm reaches the latches after
+// that start of frame, or in its clock, and belongs to the new frame. The
+// previous measurement still converts port 1, so the arm is lost.
+task automatic frame_arm_abort(bit same_clock);
+  odc_fpu fpu;
+  longint unsigned at;
+  for (int round = 0; round < 2; round++) begin
+    odc_datagram_t dgs[$];
+    longint unsigned arm_byte;
+    longint unsigned next_sof;
+    if (round == 0) begin
+      frame_setup();
+      fpu = new(42, 1'b0);
+      at = tb_if.cycle + 60;
+    end
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 10));
+    void'(frame_send(at, 4'($urandom), dgs, 12, 1'b1, fpu));
+    arm_byte = at + longint'(fpu.byte_clock(10));
+    next_sof = arm_byte + (same_clock ? 2 : 1);
+    if (NUM_PORTS > 1) frame_return(1, arm_byte, -1 - round, 4'($urandom));
+    frame_put_sof(0, next_sof, 4'($urandom));
+    chk.note($sformatf("arm byte at edge %0d, port 1 back %0d clock(s) before it, start of frame at %0d",
+                       arm_byte, round + 1, next_sof));
+    clk_rst.before_edge(next_sof + 200);
+    frame_check_rx("after the arm before an abort");
+    frame_check_dg("after the arm before an abort");
+    at = tb_if.cycle + 100;
+    dgs.delete();
+    void'(frame_send(at, 4'($urandom), dgs, 10, 1'b1, fpu));
+    clk_rst.before_edge(at + 100);
+    frame_check_rx("next frame");
+    at = tb_if.cycle + 600;
+  end
+  frame_finish();
+endtask
+
 // Port captures at the edges of their rules
 task automatic frame_port_edges();
   odc_fpu fpu;
@@ -2621,6 +2659,8 @@ task automatic run_frame_test(string name, output bit found);
     "frame_systime_read": frame_systime_read();
     "frame_tdiff": frame_tdiff();
     "frame_tdiff_delivery": frame_tdiff_delivery();
+    "frame_arm_abort": frame_arm_abort(1'b0);
+    "frame_arm_abort_same_clock": frame_arm_abort(1'b1);
     "frame_meet": frame_meet();
     "frame_bad_abort": frame_bad_abort();
     "frame_ref_rw": frame_ref_rw();
