@@ -83,6 +83,28 @@ sends the second start of frame, because the unit asserts that spacing.
 - Status: resolved. The host interface and the time base now answer a group
   read at the unmapped word with the whole group, and both tests pass.
 
+## F5. A datagram arm that reaches the latches in the clock of an aborting start of frame is not lost
+
+- Rule: section Time-datagram engine, Staged writes: an arm byte sampled at
+  edge n followed by a port-0 start of frame sampled at edge n + 1 or n + 2
+  arms the frame that this start of frame opens. Section Port receive
+  latches, Busy slots and lost arms: an arm while the measurement of an
+  earlier frame still converts is lost and sets ARM_LOST.
+- Stimulus: `frame_arm_abort_same_clock`, default build, seed 1. Frame 1 is
+  armed by its RX_ARM byte at position 2. Port 1 returns one clock (second
+  round: two clocks) before a second RX_ARM byte at position 10, sampled at
+  edge n, so its conversion runs. A port-0 start of frame sampled at n + 2
+  aborts frame 1 in the clock in which the arm reaches the latches.
+- Expected: the arm belongs to the new frame and is lost, `RX_STATUS` 0x309
+  (DONE, ARM_LOST, VALID of ports 0 and 1), `RX_ARM` 0.
+- Seen: `RX_STATUS` 0x301, ARM_LOST stays clear. With the start of frame at
+  n + 1 (`frame_arm_abort`) ARM_LOST is set as expected.
+- Status: fixed in the port latches on the branch of the host and latch
+  review (the arm is no longer excluded in the clock of an accepted start of
+  frame). In a trial merge of that branch both tests pass. Until it is merged
+  here, `frame_arm_abort_same_clock_def` stays in the list as known. The
+  minimal build has no downstream port and passes.
+
 ## Run commands
 
 From the repository root, with `$SIM` set to the simulator command that
