@@ -77,7 +77,10 @@ endfunction
 function automatic void frame_sample(longint unsigned at_edge);
   frame_stim_t s;
   ts_t raw;
-  if (!fstim.exists(at_edge)) return;
+  if (!fstim.exists(at_edge)) begin
+    fmodel.advance(at_edge);
+    return;
+  end
   s = fstim[at_edge];
   if (at_edge >= frame_reset_from && at_edge <= frame_reset_to) begin
     // Inputs sampled in reset are ignored by the block
@@ -99,6 +102,7 @@ function automatic void frame_sample(longint unsigned at_edge);
     if (s.sof_valid[k]) fmodel.sofk(at_edge, k, raw, s.sof_phase[k]);
   end
   if (s.dg_valid && !(s.dg_frame_end && !s.sof_valid[0])) frame_sample_byte(at_edge, s);
+  fmodel.advance(at_edge);
   frame_take_steps();
   fstim.delete(at_edge);
 endfunction
@@ -121,11 +125,11 @@ endfunction
 function automatic void frame_take_steps();
   while (fmodel.step_request.size() != 0) begin
     logic [63:0] delta;
-    longint unsigned first;
+    longint unsigned strobe_edge;
     delta = fmodel.step_request.pop_front();
-    first = fmodel.step_request_edge.pop_front();
-    ftime.step(first, first + SEQ_BUDGET + 8, delta);
-    fmodel.step(first, first + SEQ_BUDGET + 8);
+    strobe_edge = fmodel.step_request_edge.pop_front();
+    ftime.step(strobe_edge, strobe_edge, delta);
+    fmodel.step(strobe_edge, strobe_edge);
   end
 endfunction
 
@@ -305,6 +309,12 @@ task automatic frame_check_rx(string what, bit strict = 1'b1);
            ));
   frame_check_reg({what, " RX_ARM"}, REG_RX_ARM, strict);
   frame_check_reg({what, " RX_STATUS"}, REG_RX_STATUS, strict);
+
+  // A measurement flagged INVALID leaves its values unspecified
+  if (fmodel.rx_invalid) begin
+    chk.note($sformatf("%s: measurement flagged INVALID, its values are not compared", what));
+    return;
+  end
   frame_check_reg({what, " RX0_LO"}, REG_RX0_LO, strict);
   frame_check_reg({what, " RX0_HI"}, REG_RX0_HI, strict);
   frame_check_reg({what, " RX1"}, REG_RX1, strict);
@@ -342,6 +352,7 @@ task automatic frame_check_irq(string what, bit strict = 1'b1);
   bit known;
   longint unsigned path_edge;
   frame_apb_read(REG_IRQ_STATUS, data, path_edge);
+  fmodel.resolve(path_edge);
   mask = '0;
   mask[IRQ_RX_DONE] = 1'b1;
   mask[IRQ_TIME_DIFF] = 1'b1;
@@ -376,7 +387,7 @@ task automatic frame_write_fwd(int port, logic [31:0] value);
   fmodel.host_write_fwd(path_edge, port, value);
 endtask
 
-// Write OFFSET low then high; the offset step follows through the sequencer
+// Write OFFSET low then high; the time steps three clocks after the high word
 task automatic frame_write_offset(logic [63:0] value);
   longint unsigned path_edge;
   frame_apb_write(REG_OFFSET_LO, value[31:0], path_edge);
@@ -418,6 +429,7 @@ task automatic frame_resync(logic [63:0] load_ns, logic [31:0] delay_value,
   longint unsigned path_edge;
   frame_apb_write(REG_OFFSET_LO, offset_value[31:0], path_edge);
   frame_apb_write(REG_OFFSET_HI, offset_value[63:32], path_edge);
+  if (offset_value != fmodel.offset) fmodel.step(path_edge + 3, path_edge + 3);
   fmodel.offset = offset_value;
   fmodel.offset_in_force = offset_value;
   fmodel.unsettle(REG_OFFSET_LO, path_edge + 1);
@@ -639,6 +651,78 @@ task automatic frame_tdiff();
   end
   frame_finish();
   chk.check(fmodel.diffs_applied >= 40, "every difference case applied");
+endtask
+
+// Delivery of a difference in clock F + 43: TIME_DIFF before and after it,
+// and STALE for a step strobe on either side of the frame end and of the
+// delivery clock
+task automatic frame_tdiff_delivery();
+  odc_fpu fpu;
+  longint unsigned at;
+  string names[$] = '{"no step", "step in the frame end clock", "step one clock after the frame end",
+                      "step in the delivery clock", "step one clock after delivery",
+                      "4-byte write, no step", "saturated difference, no step"};
+  frame_setup();
+  fpu = new(42, 1'b0);
+  frame_write_delay(32'h0000_0480);
+  at = tb_if.cycle + 80;
+  foreach (names[k]) begin
+    odc_datagram_t dgs[$];
+    longint unsigned done;
+    longint unsigned deliver;
+    longint unsigned strobe;
+    longint unsigned path_edge;
+    logic [3:0] code;
+    ts_t comp;
+    logic [63:0] written;
+
+    // Reference write a few hundred units from the compensated time
+    code = 4'($urandom);
+    comp = frame_predict_comp(at, code);
+    written = comp[71:8] - 64'(k + 2);
+    if (k == 6) written = comp[71:8] - 64'd9_000_000;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, written, (k == 5) ? 4 : 8, 3));
+    done = frame_send(at, code, dgs, 14, 1'b1, fpu);
+    deliver = done + odc_frame_model::TDIFF_DELIVERY;
+    chk.note($sformatf("%s: frame end at edge %0d, delivery in clock %0d", names[k], done, deliver));
+
+    // A host step whose strobe comes in the chosen clock
+    strobe = 0;
+    case (k)
+      1: strobe = done;
+      2: strobe = done + 1;
+      3: strobe = deliver;
+      4: strobe = deliver + 1;
+      default: ;
+    endcase
+    if (strobe != 0) begin
+      frame_apb_write(REG_STEP_LO, 32'd3, path_edge);
+      clk_rst.before_edge(strobe - 4);
+      frame_apb_write(REG_STEP_HI, 32'd0, path_edge);
+      chk.check_eq("STEP_HI path clock", path_edge, strobe - 3);
+      ftime.step(strobe, strobe, 64'd3);
+      fmodel.step(strobe, strobe);
+    end
+
+    // TIME_DIFF holds its old value in the delivery clock and shows the new
+    // one from the next
+    if (tb_if.cycle + 2 <= deliver) begin
+      clk_rst.before_edge(deliver - 1);
+      frame_check_reg({names[k], ": TIME_DIFF in the delivery clock"}, REG_TIME_DIFF);
+      chk.check_eq("TIME_DIFF read path clock", apb.last.setup_edge + apb.last.waits, deliver);
+    end else begin
+      clk_rst.before_edge(deliver);
+    end
+    frame_check_reg({names[k], ": TIME_DIFF after delivery"}, REG_TIME_DIFF);
+    frame_check_reg({names[k], ": DG_STATUS after delivery"}, REG_DG_STATUS);
+    clk_rst.clocks(4);
+    frame_check_irq(names[k]);
+    frame_check_dg(names[k]);
+    frame_clear_dg_status();
+    at = tb_if.cycle + 60;
+  end
+  frame_finish();
+  chk.check(fmodel.diffs_applied >= 4, "differences delivered");
 endtask
 
 // Datagram commit and APB write of DELAY or OFFSET meeting around one clock
@@ -1151,7 +1235,7 @@ task automatic frame_step_mid();
     at = tb_if.cycle + 60;
   end
 
-  for (int f = 0; f < 7; f++) begin
+  for (int f = 0; f < 8; f++) begin
     odc_datagram_t dgs[$];
     longint unsigned done;
     ts_t comp;
@@ -1171,13 +1255,14 @@ task automatic frame_step_mid();
       2, 3: frame_host_step(-64'd777);
       4: frame_host_load(64'h0000_0123_4567_89AB);
       5: frame_host_step(64'd0);
-      default: frame_write_offset(fmodel.offset);
+      6: frame_write_offset(fmodel.offset);
+      default: frame_write_offset(fmodel.offset + 64'd2_500);
     endcase
     chk.note($sformatf(
              "frame %0d: %s in the middle",
              f,
              f < 4 ? "host step" : (f == 4 ? "load" : (f == 5 ? "zero step" :
-                       "rewrite of the offset in force"))
+                       (f == 6 ? "rewrite of the offset in force" : "offset step")))
              ));
     clk_rst.before_edge(done + 60);
     frame_check_dg("after mid-frame step");
@@ -1765,6 +1850,44 @@ task automatic frame_arm_meet();
   frame_finish();
 endtask
 
+// A further datagram arm of an armed frame whose byte comes one or two clocks
+// before an aborting port-0 start of frame: the arm reaches the latches after
+// that start of frame, or in its clock, and belongs to the new frame. The
+// previous measurement still converts port 1, so the arm is lost.
+task automatic frame_arm_abort(bit same_clock);
+  odc_fpu fpu;
+  longint unsigned at;
+  for (int round = 0; round < 2; round++) begin
+    odc_datagram_t dgs[$];
+    longint unsigned arm_byte;
+    longint unsigned next_sof;
+    if (round == 0) begin
+      frame_setup();
+      fpu = new(42, 1'b0);
+      at = tb_if.cycle + 60;
+    end
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 10));
+    void'(frame_send(at, 4'($urandom), dgs, 12, 1'b1, fpu));
+    arm_byte = at + longint'(fpu.byte_clock(10));
+    next_sof = arm_byte + (same_clock ? 2 : 1);
+    if (NUM_PORTS > 1) frame_return(1, arm_byte, -1 - round, 4'($urandom));
+    frame_put_sof(0, next_sof, 4'($urandom));
+    chk.note($sformatf("arm byte at edge %0d, port 1 back %0d clock(s) before it, start of frame at %0d",
+                       arm_byte, round + 1, next_sof));
+    clk_rst.before_edge(next_sof + 200);
+    frame_check_rx("after the arm before an abort");
+    frame_check_dg("after the arm before an abort");
+    at = tb_if.cycle + 100;
+    dgs.delete();
+    void'(frame_send(at, 4'($urandom), dgs, 10, 1'b1, fpu));
+    clk_rst.before_edge(at + 100);
+    frame_check_rx("next frame");
+    at = tb_if.cycle + 600;
+  end
+  frame_finish();
+endtask
+
 // Port captures at the edges of their rules
 task automatic frame_port_edges();
   odc_fpu fpu;
@@ -1924,18 +2047,22 @@ task automatic frame_open_points();
     at = tb_if.cycle + 60;
   end
 
-  // OFFSET and a reference write in one frame: the difference is taken before
-  // the frame's own offset step lands
-  for (int f = 0; f < 2; f++) begin
+  // OFFSET and a reference write in one frame: the frame's own offset step
+  // lands before the delivery clock and drops the difference with STALE. A
+  // commit of the offset in force steps by zero, and the difference is used.
+  for (int f = 0; f < 3; f++) begin
     odc_datagram_t dgs[$];
     ts_t comp;
     logic [3:0] code;
+    logic [63:0] new_offset;
     code = 4'($urandom);
     comp = frame_predict_comp(at, code);
-    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd40, f == 0 ? 8 : 4, 4));
-    dgs.push_back(frame_dg_write(REG_OFFSET_LO, 64'(f + 1) * 64'd123_456, 8, 14));
+    new_offset = (f < 2) ? 64'(f + 1) * 64'd123_456 : fmodel.offset;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd40, f == 1 ? 4 : 8, 4));
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, new_offset, 8, 14));
     done = frame_send(at, code, dgs, 30, 1'b1, fpu);
-    chk.note($sformatf("offset write and %0d-byte reference write in one frame", f == 0 ? 8 : 4));
+    chk.note($sformatf("offset write of %0d ns and %0d-byte reference write in one frame",
+                       new_offset, f == 1 ? 4 : 8));
     clk_rst.before_edge(done + 80);
     frame_check_dg("offset with reference write");
     at = tb_if.cycle + 60;
@@ -2291,7 +2418,7 @@ function automatic logic [63:0] frame_group_expected(logic [11:3] group, longint
   logic [11:0] base;
   base  = {group, 3'b000};
   now   = hmodel.time_base.at(path);
-  known = hmodel.time_base.known(path) && !hmodel.servo_lost;
+  known = hmodel.time_base.known(path);
 
   // A datagram reads the fraction of its own clock, not the host's stored one
   if (base == REG_SYSTIME_FRAC) return {32'h0, now[31:0]};
@@ -2531,6 +2658,9 @@ task automatic run_frame_test(string name, output bit found);
   case (name)
     "frame_systime_read": frame_systime_read();
     "frame_tdiff": frame_tdiff();
+    "frame_tdiff_delivery": frame_tdiff_delivery();
+    "frame_arm_abort": frame_arm_abort(1'b0);
+    "frame_arm_abort_same_clock": frame_arm_abort(1'b1);
     "frame_meet": frame_meet();
     "frame_bad_abort": frame_bad_abort();
     "frame_ref_rw": frame_ref_rw();
