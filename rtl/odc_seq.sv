@@ -17,6 +17,7 @@ module odc_seq
   localparam int HI_W = TS_W - TS32_W;
   localparam int PHASE_W = 11;
   localparam int JOB_W = $bits(job_e);
+  localparam int HOLD_W = HI_W;
 
   // Range limits on results, as bit positions of a timestamp
   localparam int RANGE_BIT = 31;
@@ -35,7 +36,8 @@ module odc_seq
   localparam phase_table_t SOF_PHASE = phase_table(SOF_LATENCY);
   localparam phase_table_t LATCH_PHASE = phase_table(LATCH_LATENCY);
 
-  // Operand bits each job uses
+  // Operand bits each job reads. The high words of a, b and c that a job
+  // needs after its grant clock are held in A from the grant.
   function automatic seq_opnd_t opnd_mask(input job_e job);
     opnd_mask = '0;
     unique case (job)
@@ -68,8 +70,8 @@ module odc_seq
       end
       JOB_SYNC0, JOB_SYNC1: begin
         opnd_mask.a = '1;
-        opnd_mask.b = '1;
-        opnd_mask.c = '1;
+        opnd_mask.b[LO_W-1:0] = '1;
+        opnd_mask.c[31:0] = '1;
         opnd_mask.d = '1;
         opnd_mask.mode[0] = 1'b1;
       end
@@ -100,14 +102,10 @@ module odc_seq
   logic  [  STEP_W-1:0] step_r;
   cls_e                 cls_r;
   job_e                 job_r;
-
-  // Operand registers
-  logic  [    TS_W-1:0] a_r;
-  logic  [    TS_W-1:0] b_r;
-  logic  [    TS_W-1:0] c_r;
-  logic  [    TS_W-1:0] d_r;
-  logic  [ PHASE_W-1:0] phase_r;
   logic                 mode_r;
+
+  // Kept sums, and the words held from the grant
+  logic  [    TS_W-1:0] a_r;
 
   // Execute stage, adder inputs registered at issue
   logic                 x_valid_r;
@@ -152,7 +150,6 @@ module odc_seq
   logic [NUM_JOBS-1:0] pick;
   logic                grant;
   logic [   JOB_W-1:0] pick_job;
-  logic                pick_mode;
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -195,29 +192,45 @@ module odc_seq
     end
   end
 
-  // Capture the used operand bits of the picked source
-  seq_opnd_t               capture;
-  logic      [PHASE_W-1:0] capture_phase;
+  // Select the source of the issuing op: the picked one in the grant clock,
+  // the running job after it
+  logic      [NUM_JOBS-1:0] source_sel;
+  seq_opnd_t                opnd;
+  logic      [  HOLD_W-1:0] opnd_hold;
 
   always_comb begin
-    capture = '0;
+    source_sel = grant ? pick : NUM_JOBS'(1) << job_r;
+    opnd = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      if (pick[j]) begin
-        capture = capture | (i_opnd[j] & opnd_mask(job_e'(j)));
+      if (source_sel[j]) begin
+        opnd = opnd | (i_opnd[j] & opnd_mask(job_e'(j)));
       end
     end
   end
 
-  // Look up the phase-code correction of the picked source
+  // Pick the word that A[71:40] holds from the grant: the high word of b for
+  // the time difference and the offset step, b[31:0] for the frame job, and
+  // c[31:0] for the others
   always_comb begin
-    if (job_class(job_e'(pick_job)) == CLS_LATCH) begin
-      capture_phase = LATCH_PHASE[capture.code];
+    if (pick[JOB_TDIFF] || pick[JOB_OFS]) begin
+      opnd_hold = opnd.b[TS_W-1:LO_W];
+    end else if (pick[JOB_FRAME]) begin
+      opnd_hold = opnd.b[HOLD_W-1:0];
     end else begin
-      capture_phase = SOF_PHASE[capture.code];
+      opnd_hold = opnd.c[HOLD_W-1:0];
     end
   end
 
-  assign pick_mode = capture.mode[0];
+  // Look up the phase-code correction, read only by a first op
+  logic [PHASE_W-1:0] phase;
+
+  always_comb begin
+    if (job_class(job_e'(pick_job)) == CLS_LATCH) begin
+      phase = LATCH_PHASE[opnd.code];
+    end else begin
+      phase = SOF_PHASE[opnd.code];
+    end
+  end
 
   // Decode the next micro-op
   cls_e              dec_cls;
@@ -233,7 +246,7 @@ module odc_seq
       dec_step = step_r;
     end else begin
       dec_cls  = job_class(job_e'(pick_job));
-      dec_mode = pick_mode;
+      dec_mode = opnd.mode[0];
       dec_step = '0;
     end
     dec_valid = active_r | grant;
@@ -254,6 +267,7 @@ module odc_seq
       step_r    <= '0;
       cls_r     <= CLS_FRAME;
       job_r     <= JOB_FRAME;
+      mode_r    <= 1'b0;
       x_valid_r <= 1'b0;
     end else begin
       active_r  <= dec_valid & ~dec_op.last;
@@ -263,66 +277,58 @@ module odc_seq
         step_r  <= STEP_W'(1);
         cls_r   <= dec_cls;
         job_r   <= job_e'(pick_job);
+        mode_r  <= dec_mode;
       end else if (active_r) begin
         step_r <= step_r + 1'b1;
       end
     end
   end
 
-  // Operand words as they stand after this clock: a grant loads them, and a
-  // kept sum lands in its half of A
-  logic [   TS_W-1:0] a_nxt;
-  logic [   TS_W-1:0] b_nxt;
-  logic [   TS_W-1:0] c_nxt;
-  logic [   TS_W-1:0] d_nxt;
-  logic [PHASE_W-1:0] phase_nxt;
-  logic [   LO_W-1:0] sum;
-  logic               carry_out;
+  // A after this clock. A grant loads the high word of a into A[39:0] and the
+  // held word into A[71:40]; a kept sum lands in its half.
+  logic [TS_W-1:0] a_nxt;
+  logic [LO_W-1:0] sum;
+  logic            carry_out;
 
   always_comb begin
+    a_nxt = a_r;
     if (grant) begin
-      a_nxt     = capture.a;
-      b_nxt     = capture.b;
-      c_nxt     = capture.c;
-      d_nxt     = capture.d;
-      phase_nxt = capture_phase;
-    end else begin
-      a_nxt     = a_r;
-      b_nxt     = b_r;
-      c_nxt     = c_r;
-      d_nxt     = d_r;
-      phase_nxt = phase_r;
-      if (x_valid_r && x_op_r.wr_a) begin
-        if (x_op_r.hi) begin
-          a_nxt[TS_W-1:LO_W] = sum[HI_W-1:0];
-        end else begin
-          a_nxt[LO_W-1:0] = sum;
-        end
+      a_nxt = {opnd_hold, LO_W'(opnd.a[TS_W-1:LO_W])};
+    end else if (x_valid_r && x_op_r.wr_a) begin
+      if (x_op_r.hi) begin
+        a_nxt[TS_W-1:LO_W] = sum[HI_W-1:0];
+      end else begin
+        a_nxt[LO_W-1:0] = sum;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    a_r <= a_nxt;
+  end
+
   // Select the adder inputs of the decoded micro-op, so the execute stage is a
-  // plain add of registers. The sum of the executing op forwards into X.
+  // plain add of registers. X_KEEP reads A with the sum of the executing op
+  // forwarded, X_HOLD reads A as the grant left it.
   logic [LO_W-1:0] x_nxt;
   logic [LO_W-1:0] y_word;
   logic [LO_W-1:0] y_nxt;
   logic            carry_in_nxt;
 
   always_comb begin
-    if (dec_op.x_sum) begin
-      x_nxt = sum;
-    end else if (dec_op.hi) begin
-      x_nxt = LO_W'(a_nxt[TS_W-1:LO_W]);
-    end else begin
-      x_nxt = a_nxt[LO_W-1:0];
-    end
+    unique case (dec_op.x_sel)
+      X_OPND: x_nxt = opnd.a[LO_W-1:0];
+      X_HOLD: x_nxt = a_r[LO_W-1:0];
+      X_SUM: x_nxt = sum;
+      default: x_nxt = dec_op.hi ? LO_W'(a_nxt[TS_W-1:LO_W]) : a_nxt[LO_W-1:0];
+    endcase
 
     unique case (dec_op.y_sel)
-      Y_B: y_word = dec_op.hi ? LO_W'(b_nxt[TS_W-1:LO_W]) : b_nxt[LO_W-1:0];
-      Y_C: y_word = dec_op.hi ? LO_W'(c_nxt[TS_W-1:LO_W]) : c_nxt[LO_W-1:0];
-      Y_D: y_word = dec_op.hi ? LO_W'(d_nxt[TS_W-1:LO_W]) : d_nxt[LO_W-1:0];
-      Y_PHASE: y_word = LO_W'(phase_nxt);
+      Y_B: y_word = opnd.b[LO_W-1:0];
+      Y_C: y_word = dec_op.hi ? LO_W'(opnd.c[TS_W-1:LO_W]) : opnd.c[LO_W-1:0];
+      Y_D: y_word = dec_op.hi ? LO_W'(opnd.d[TS_W-1:LO_W]) : opnd.d[LO_W-1:0];
+      Y_HOLD: y_word = LO_W'(a_r[TS_W-1:LO_W]);
+      Y_PHASE: y_word = LO_W'(phase);
       default: y_word = '0;
     endcase
 
@@ -338,19 +344,7 @@ module odc_seq
   end
 
   // Execute
-  assign {carry_out, sum} = {1'b0, x_r} + {1'b0, y_r} + (LO_W + 1)'(carry_in_r);
-
-  // Operand capture at the grant, or a kept sum
-  always_ff @(posedge i_clk) begin
-    a_r <= a_nxt;
-    if (grant) begin
-      b_r     <= capture.b;
-      c_r     <= capture.c;
-      d_r     <= capture.d;
-      phase_r <= capture_phase;
-      mode_r  <= capture.mode[0];
-    end
-  end
+  assign {carry_out, sum} = add_tree(x_r, y_r, carry_in_r);
 
   // Format the result. Every low op leaves its sum in the low word, and a high
   // op keeps it there, so a wide result is the high sum over the low sum of the
@@ -444,6 +438,29 @@ module odc_seq
     end
   end
 
+  // Operand bits a job reads after its grant clock, straight from its source
+  function automatic seq_opnd_t late_mask(input job_e job);
+    late_mask = '0;
+    unique case (job)
+      JOB_FRAME: late_mask.c[TS_W-1:TS_FRAC_W] = '1;
+      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
+        late_mask.b[LO_W-1:0] = '1;
+        late_mask.d[LO_W-1:TS_FRAC_W] = '1;
+      end
+      JOB_SYNC0, JOB_SYNC1: late_mask.d = '1;
+      default: late_mask = '0;
+    endcase
+  endfunction
+
+  // Operands of the running job as they stood in its grant clock
+  seq_opnd_t sva_opnd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (grant) begin
+      sva_opnd_r <= opnd;
+    end
+  end
+
   // Grants go to requesters, one at a time, never during reset
   a_gnt_req :
   assert property (@(posedge i_clk) (o_gnt & ~i_req) == '0);
@@ -451,6 +468,10 @@ module odc_seq
   assert property (@(posedge i_clk) $onehot0(o_gnt));
   a_gnt_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_gnt == '0 && !o_res.valid);
+
+  // A grant starts a job only at a source with none open
+  a_gnt_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & sva_busy_r) == '0);
 
   // Results belong to granted jobs
   a_res_granted :
@@ -481,6 +502,11 @@ module odc_seq
   a_last_emits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     x_valid_r && x_op_r.last |-> x_op_r.emit);
+
+  // Sources hold the operand bits that a job reads after its grant clock
+  a_opnd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> ((i_opnd[job_r] ^ sva_opnd_r) & late_mask(job_r)) == '0);
 
   // Sources keep one job each and hold the request until the grant
   a_src_one :

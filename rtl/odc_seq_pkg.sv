@@ -15,13 +15,22 @@ package odc_seq_pkg;
     CLS_SYNC
   } cls_e;
 
+  // First adder operand
+  typedef enum logic [1:0] {
+    X_OPND,
+    X_HOLD,
+    X_KEEP,
+    X_SUM
+  } xsel_e;
+
   // Second adder operand
   typedef enum logic [2:0] {
     Y_ZERO,
     Y_PHASE,
     Y_B,
     Y_C,
-    Y_D
+    Y_D,
+    Y_HOLD
   } ysel_e;
 
   // Result format on the broadcast
@@ -42,7 +51,7 @@ package odc_seq_pkg;
   // Micro-op
   typedef struct packed {
     logic       hi;
-    logic       x_sum;
+    xsel_e      x_sel;
     ysel_e      y_sel;
     logic       sub;
     logic       wr_a;
@@ -52,5 +61,37 @@ package odc_seq_pkg;
     fmt_e       fmt;
     flag_e      flag;
   } uop_t;
+
+  // Adder width, the 32-bit word with the 8-bit fraction
+  localparam int ADD_W = 40;
+  localparam int ADD_LEVELS = $clog2(ADD_W);
+
+  // Add with a Sklansky carry tree written out gate by gate. Area recovery
+  // turns an inferred adder into a ripple chain that just meets the clock, and
+  // this sum feeds the forward path, so the tree keeps it at log depth.
+  function automatic logic [ADD_W:0] add_tree(input logic [ADD_W-1:0] x, input logic [ADD_W-1:0] y,
+                                               input logic carry_in);
+    logic [ADD_W-1:0] gen;
+    logic [ADD_W-1:0] prop;
+    logic [ADD_W-1:0] half;
+    logic [ADD_W:0] carry;
+    half = x ^ y;
+    prop = half;
+    gen  = x & y;
+    gen[0] = gen[0] | (prop[0] & carry_in);
+
+    // Combine each bit with the block below it, doubling the span per level
+    for (int level = 0; level < ADD_LEVELS; level++) begin
+      for (int i = ADD_W - 1; i >= 0; i--) begin
+        if (i[level]) begin
+          gen[i]  = gen[i] | (prop[i] & gen[((i>>level)<<level)-1]);
+          prop[i] = prop[i] & prop[((i>>level)<<level)-1];
+        end
+      end
+    end
+
+    carry = {gen, carry_in};
+    add_tree = {carry[ADD_W], half ^ carry[ADD_W-1:0]};
+  endfunction
 
 endpackage

@@ -12,7 +12,7 @@ module odc_seq_table
   always_comb begin
     o_op = '{
         hi: 1'b0,
-        x_sum: 1'b0,
+        x_sel: X_KEEP,
         y_sel: Y_ZERO,
         sub: 1'b1,
         wr_a: 1'b0,
@@ -22,6 +22,14 @@ module odc_seq_table
         fmt: FMT_WIDE,
         flag: FLAG_NONE
     };
+
+    // Every first op reads the source at its grant, and every high op that
+    // follows it reads the words held in A at that grant
+    if (i_step == '0) begin
+      o_op.x_sel = X_OPND;
+    end else if (i_step == STEP_W'(1)) begin
+      o_op.x_sel = X_HOLD;
+    end
 
     unique case (i_cls)
       // Frame time t0 kept in A, compensated t0 - b, local t0 - c
@@ -38,13 +46,12 @@ module odc_seq_table
             o_op.sel  = 2'd0;
           end
           3'd2: begin
-            o_op.y_sel = Y_B;
+            o_op.y_sel = Y_HOLD;
           end
           3'd3: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = Y_B;
-            o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+            o_op.hi   = 1'b1;
+            o_op.emit = 1'b1;
+            o_op.sel  = 2'd1;
           end
           3'd4: begin
             o_op.y_sel = Y_C;
@@ -61,26 +68,31 @@ module odc_seq_table
 
       // Time difference, one op for a 4-byte write
       CLS_TDIFF: begin
-        o_op.y_sel = Y_B;
-        o_op.flag  = FLAG_RANGE;
+        o_op.flag = FLAG_RANGE;
         if (i_mode) begin
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
-          o_op.fmt  = FMT_SIGN;
-        end else if (i_step != '0) begin
-          o_op.hi   = 1'b1;
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
+          o_op.y_sel = Y_B;
+          o_op.emit  = 1'b1;
+          o_op.last  = 1'b1;
+          o_op.fmt   = FMT_SIGN;
+        end else if (i_step == '0) begin
+          o_op.y_sel = Y_B;
+        end else begin
+          o_op.hi    = 1'b1;
+          o_op.y_sel = Y_HOLD;
+          o_op.emit  = 1'b1;
+          o_op.last  = 1'b1;
         end
       end
 
       // Offset step
       CLS_OFS: begin
-        o_op.y_sel = Y_B;
-        if (i_step != '0) begin
-          o_op.hi   = 1'b1;
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
+        if (i_step == '0) begin
+          o_op.y_sel = Y_B;
+        end else begin
+          o_op.hi    = 1'b1;
+          o_op.y_sel = Y_HOLD;
+          o_op.emit  = 1'b1;
+          o_op.last  = 1'b1;
         end
       end
 
@@ -95,6 +107,7 @@ module odc_seq_table
             o_op.fmt   = FMT_ZERO;
           end
           3'd1: begin
+            o_op.x_sel = X_KEEP;
             if (i_mode) begin
               o_op.y_sel = Y_B;
             end else begin
@@ -106,8 +119,8 @@ module odc_seq_table
             end
           end
           3'd2: begin
-            o_op.x_sum = 1'b1;
-            o_op.y_sel = Y_C;
+            o_op.x_sel = X_SUM;
+            o_op.y_sel = Y_HOLD;
             o_op.emit  = 1'b1;
             o_op.sel   = 2'd1;
             o_op.fmt   = FMT_BORROW;
@@ -134,7 +147,7 @@ module odc_seq_table
         end
       end
 
-      // SYNC target T kept in A, pulse end T + c, remaining time T - d
+      // SYNC target T kept in A, pulse end T + c as a low word, remaining time T - d
       default: begin
         unique case (i_step)
           3'd0: begin
@@ -143,25 +156,20 @@ module odc_seq_table
             o_op.wr_a  = 1'b1;
           end
           3'd1: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = i_mode ? Y_ZERO : Y_B;
-            o_op.sub   = 1'b0;
-            o_op.wr_a  = 1'b1;
-            o_op.emit  = 1'b1;
-            o_op.sel   = 2'd0;
+            o_op.hi   = 1'b1;
+            o_op.sub  = 1'b0;
+            o_op.wr_a = 1'b1;
+            o_op.emit = 1'b1;
+            o_op.sel  = 2'd0;
           end
           3'd2: begin
-            o_op.y_sel = Y_C;
-            o_op.sub   = 1'b0;
-          end
-          3'd3: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = Y_C;
+            o_op.y_sel = Y_HOLD;
             o_op.sub   = 1'b0;
             o_op.emit  = 1'b1;
             o_op.sel   = 2'd1;
+            o_op.fmt   = FMT_ZERO;
           end
-          3'd4: begin
+          3'd3: begin
             o_op.y_sel = Y_D;
           end
           default: begin

@@ -89,6 +89,37 @@ module tb_seq;
     return value & ((ts_t'(1) << LO_BITS) - ts_t'(1));
   endfunction
 
+  function automatic seq_opnd_t random_opnd();
+    return {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+  endfunction
+
+  // Operand bits that a source holds after the grant, until the last result
+  function automatic seq_opnd_t held_fields(input int j);
+    seq_opnd_t held;
+    held = '0;
+    case (job_e'(j))
+      JOB_FRAME: held.c[71:8] = '1;
+      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
+        held.b[39:0] = '1;
+        held.d[39:8] = '1;
+      end
+      JOB_SYNC0, JOB_SYNC1: held.d = '1;
+      default: held = '0;
+    endcase
+    return held;
+  endfunction
+
   function automatic void expect_result(input int j, input logic [1:0] sel, input ts_t value,
                                         input logic [1:0] flag);
     exp_sel[j][exp_count[j]]   = sel;
@@ -131,12 +162,12 @@ module tb_seq;
         expect_result(j, 2'd0, op.a - phase_fix(LATCH_LATENCY, op.code), 2'b00);
       end
       default: begin
-        target = op.mode[0] ? op.a : op.a + op.b;
+        target = op.mode[0] ? op.a : op.a + low40(op.b);
         remain = target - op.d;
         late   = $signed(remain) < $signed(ts_t'(SYNC_GUARD_NS) * 256);
         window = !late && ($signed(remain) < $signed((ts_t'(1) << (SYNC_WINDOW_NS_W - 1)) * 256));
         expect_result(j, 2'd0, target, 2'b00);
-        expect_result(j, 2'd1, target + op.c, 2'b00);
+        expect_result(j, 2'd1, low40(target + ts_t'(op.c[31:0])), 2'b00);
         expect_result(j, 2'd2, remain, {window, late});
       end
     endcase
@@ -229,8 +260,8 @@ module tb_seq;
       end
       default: begin
         op.b   = $urandom_range(0, 1) ? {32'h0, $urandom(), 8'h00} : rand_ts();
-        op.c   = $urandom_range(0, 1) ? {32'h0, $urandom(), 8'h00} : rand_ts();
-        target = op.mode[0] ? op.a : op.a + op.b;
+        op.c   = $urandom_range(0, 1) ? {40'h0, 6'h0, 18'($urandom()), 8'h00} : rand_ts();
+        target = op.mode[0] ? op.a : op.a + low40(op.b);
         case ($urandom_range(
             0, 5
         ))
@@ -301,19 +332,8 @@ module tb_seq;
         `CHECK(state[g] == SRC_PEND, $sformatf("grant to source %0d without request", g));
         state[g] = SRC_BUSY;
         req_drive[g] = 1'b0;
-        garbage = {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
-        opnd_drive[g] = garbage;
+        garbage = random_opnd();
+        opnd_drive[g] = (garbage & ~held_fields(g)) | (opnd_drive[g] & held_fields(g));
       end
     end
 
@@ -355,6 +375,7 @@ module tb_seq;
           end
           done_jobs[j]++;
           state[j] = SRC_IDLE;
+          opnd_drive[j] = random_opnd();
         end
       end
     end
