@@ -79,6 +79,20 @@ module odc_seq
     endcase
   endfunction
 
+  // Operand bits a job reads after its grant clock, straight from its source
+  function automatic seq_opnd_t late_mask(input job_e job);
+    late_mask = '0;
+    unique case (job)
+      JOB_FRAME: late_mask.c[TS_W-1:TS_FRAC_W] = '1;
+      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
+        late_mask.b[LO_W-1:0] = '1;
+        late_mask.d[LO_W-1:TS_FRAC_W] = '1;
+      end
+      JOB_SYNC0, JOB_SYNC1: late_mask.d = '1;
+      default: late_mask = '0;
+    endcase
+  endfunction
+
   // Written as comparisons, so no tool turns it into a ROM with state
   function automatic cls_e job_class(input job_e job);
     if (job == JOB_FRAME) begin
@@ -140,16 +154,26 @@ module odc_seq
       JOB_SYNC1
   };
 
-  // Round-robin pick in that order, starting after the last grant
+  // Slots below each slot that hold a set bit, as a prefix OR of log depth
+  function automatic logic [NUM_JOBS-1:0] set_below(input logic [NUM_JOBS-1:0] bits);
+    logic [NUM_JOBS-1:0] span;
+    span = bits;
+    for (int level = 0; (1 << level) < NUM_JOBS; level++) begin
+      span = span | (span << (1 << level));
+    end
+    set_below = span << 1;
+  endfunction
+
+  // Round-robin pick in that order: the lowest request after the last grant,
+  // or the lowest of all. The slots above the pick are the next mask.
   logic [NUM_JOBS-1:0] slot_req;
   logic [NUM_JOBS-1:0] req_after;
-  logic [NUM_JOBS-1:0] neg_after;
-  logic [NUM_JOBS-1:0] neg_all;
+  logic [NUM_JOBS-1:0] below_after;
+  logic [NUM_JOBS-1:0] below_all;
   logic [NUM_JOBS-1:0] slot_pick;
   logic [NUM_JOBS-1:0] pick_after;
   logic [NUM_JOBS-1:0] pick;
   logic                grant;
-  logic [   JOB_W-1:0] pick_job;
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -157,17 +181,17 @@ module odc_seq
     end
   end
 
-  assign req_after = slot_req & after_r;
-  assign neg_after = ~req_after + 1'b1;
-  assign neg_all   = ~slot_req + 1'b1;
+  assign req_after   = slot_req & after_r;
+  assign below_after = set_below(req_after);
+  assign below_all   = set_below(slot_req);
 
   always_comb begin
     if (|req_after) begin
-      slot_pick  = req_after & neg_after;
-      pick_after = (req_after | neg_after) ^ slot_pick;
+      slot_pick  = req_after & ~below_after;
+      pick_after = below_after;
     end else begin
-      slot_pick  = slot_req & neg_all;
-      pick_after = (slot_req | neg_all) ^ slot_pick;
+      slot_pick  = slot_req & ~below_all;
+      pick_after = below_all;
     end
   end
 
@@ -182,28 +206,40 @@ module odc_seq
   assign grant = i_rst_n & ~active_r & (|i_req);
   assign o_gnt = grant ? pick : '0;
 
-  // Encode the picked source
+  // Encode the picked source and its program, each bit an OR of picks
+  logic [JOB_W-1:0] pick_job;
+  logic [      2:0] pick_cls;
+  logic             pick_latch;
+
   always_comb begin
     pick_job = '0;
+    pick_cls = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (pick[j]) begin
         pick_job = pick_job | JOB_W'(j);
+        pick_cls = pick_cls | job_class(job_e'(j));
       end
     end
+    pick_latch = |pick[JOB_LATCH3:JOB_LATCH0];
   end
 
-  // Select the source of the issuing op: the picked one in the grant clock,
-  // the running job after it
-  logic      [NUM_JOBS-1:0] source_sel;
+  // Operands read in the grant clock come from the picked source, and those
+  // read later from the running job
   seq_opnd_t                opnd;
+  seq_opnd_t                opnd_late;
   logic      [  HOLD_W-1:0] opnd_hold;
+  logic      [NUM_JOBS-1:0] running;
 
   always_comb begin
-    source_sel = grant ? pick : NUM_JOBS'(1) << job_r;
+    running = NUM_JOBS'(1) << job_r;
     opnd = '0;
+    opnd_late = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      if (source_sel[j]) begin
-        opnd = opnd | (i_opnd[j] & opnd_mask(job_e'(j)));
+      if (pick[j]) begin
+        opnd = opnd | (i_opnd[j] & opnd_mask(job_e'(j)) & ~late_mask(job_e'(j)));
+      end
+      if (running[j]) begin
+        opnd_late = opnd_late | (i_opnd[j] & late_mask(job_e'(j)));
       end
     end
   end
@@ -225,7 +261,7 @@ module odc_seq
   logic [PHASE_W-1:0] phase;
 
   always_comb begin
-    if (job_class(job_e'(pick_job)) == CLS_LATCH) begin
+    if (pick_latch) begin
       phase = LATCH_PHASE[opnd.code];
     end else begin
       phase = SOF_PHASE[opnd.code];
@@ -245,7 +281,7 @@ module odc_seq
       dec_mode = mode_r;
       dec_step = step_r;
     end else begin
-      dec_cls  = job_class(job_e'(pick_job));
+      dec_cls  = cls_e'(pick_cls);
       dec_mode = opnd.mode[0];
       dec_step = '0;
     end
@@ -307,8 +343,27 @@ module odc_seq
     a_r <= a_nxt;
   end
 
-  // Select the adder inputs of the decoded micro-op, so the execute stage is a
-  // plain add of registers. X_KEEP reads A with the sum of the executing op
+  // Form the first op of a job straight from the picked source, so that the
+  // micro-program table stays off the grant path. It subtracts the phase-code
+  // correction or b, except for SYNC, which adds b unless mode[0] skips it.
+  logic            pick_code;
+  logic            pick_sync;
+  logic [LO_W-1:0] y_first;
+  logic            sub_first;
+
+  always_comb begin
+    pick_code = pick[JOB_FRAME] | (|pick[JOB_PORT3:JOB_PORT1]) | pick_latch;
+    pick_sync = |pick[JOB_SYNC1:JOB_SYNC0];
+    sub_first = ~pick_sync;
+    if (pick_code) begin
+      y_first = LO_W'(phase);
+    end else begin
+      y_first = opnd.b[LO_W-1:0] & {LO_W{~(pick_sync & opnd.mode[0])}};
+    end
+  end
+
+  // Select the adder inputs of the later ops, so the execute stage is a plain
+  // add of registers. X_KEEP reads A with the sum of the executing op
   // forwarded, X_HOLD reads A as the grant left it.
   logic [LO_W-1:0] x_nxt;
   logic [LO_W-1:0] y_word;
@@ -316,24 +371,27 @@ module odc_seq
   logic            carry_in_nxt;
 
   always_comb begin
-    unique case (dec_op.x_sel)
-      X_OPND: x_nxt = opnd.a[LO_W-1:0];
-      X_HOLD: x_nxt = a_r[LO_W-1:0];
-      X_SUM: x_nxt = sum;
-      default: x_nxt = dec_op.hi ? LO_W'(a_nxt[TS_W-1:LO_W]) : a_nxt[LO_W-1:0];
-    endcase
-
     unique case (dec_op.y_sel)
-      Y_B: y_word = opnd.b[LO_W-1:0];
-      Y_C: y_word = dec_op.hi ? LO_W'(opnd.c[TS_W-1:LO_W]) : opnd.c[LO_W-1:0];
-      Y_D: y_word = dec_op.hi ? LO_W'(opnd.d[TS_W-1:LO_W]) : opnd.d[LO_W-1:0];
+      Y_B: y_word = opnd_late.b[LO_W-1:0];
+      Y_C: y_word = dec_op.hi ? LO_W'(opnd_late.c[TS_W-1:LO_W]) : opnd_late.c[LO_W-1:0];
+      Y_D: y_word = dec_op.hi ? LO_W'(opnd_late.d[TS_W-1:LO_W]) : opnd_late.d[LO_W-1:0];
       Y_HOLD: y_word = LO_W'(a_r[TS_W-1:LO_W]);
-      Y_PHASE: y_word = LO_W'(phase);
       default: y_word = '0;
     endcase
 
-    y_nxt = dec_op.sub ? ~y_word : y_word;
-    carry_in_nxt = dec_op.hi ? carry_out : dec_op.sub;
+    if (!active_r) begin
+      x_nxt        = opnd.a[LO_W-1:0];
+      y_nxt        = sub_first ? ~y_first : y_first;
+      carry_in_nxt = sub_first;
+    end else begin
+      unique case (dec_op.x_sel)
+        X_HOLD: x_nxt = a_r[LO_W-1:0];
+        X_SUM: x_nxt = sum;
+        default: x_nxt = dec_op.hi ? LO_W'(a_nxt[TS_W-1:LO_W]) : a_nxt[LO_W-1:0];
+      endcase
+      y_nxt = dec_op.sub ? ~y_word : y_word;
+      carry_in_nxt = dec_op.hi ? carry_out : dec_op.sub;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -438,18 +496,64 @@ module odc_seq
     end
   end
 
-  // Operand bits a job reads after its grant clock, straight from its source
-  function automatic seq_opnd_t late_mask(input job_e job);
-    late_mask = '0;
-    unique case (job)
-      JOB_FRAME: late_mask.c[TS_W-1:TS_FRAC_W] = '1;
-      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
-        late_mask.b[LO_W-1:0] = '1;
-        late_mask.d[LO_W-1:TS_FRAC_W] = '1;
+  // Track the spacing of new frame and time-difference requests. A pair closer
+  // than the budget blocks the tighter bound for three budgets.
+  localparam int SPACED_BOUND = SEQ_BUDGET - 2;
+
+  logic       sva_frame_held_r;
+  logic       sva_tdiff_held_r;
+  logic       sva_new_frame;
+  logic       sva_new_tdiff;
+  logic [5:0] sva_since_frame_r;
+  logic [5:0] sva_since_tdiff_r;
+  logic [7:0] sva_unspaced_r;
+  logic       sva_close_pair;
+
+  assign sva_new_frame = i_req[JOB_FRAME] & ~sva_frame_held_r;
+  assign sva_new_tdiff = i_req[JOB_TDIFF] & ~sva_tdiff_held_r;
+  assign sva_close_pair = (sva_new_frame && sva_new_tdiff) ||
+      (sva_new_frame && sva_since_tdiff_r < 6'(SEQ_BUDGET)) ||
+      (sva_new_tdiff && sva_since_frame_r < 6'(SEQ_BUDGET));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_frame_held_r  <= 1'b0;
+      sva_tdiff_held_r  <= 1'b0;
+      sva_since_frame_r <= 6'(SEQ_BUDGET);
+      sva_since_tdiff_r <= 6'(SEQ_BUDGET);
+      sva_unspaced_r    <= '0;
+    end else begin
+      sva_frame_held_r <= i_req[JOB_FRAME] & ~o_gnt[JOB_FRAME];
+      sva_tdiff_held_r <= i_req[JOB_TDIFF] & ~o_gnt[JOB_TDIFF];
+      if (sva_new_frame) begin
+        sva_since_frame_r <= 6'd1;
+      end else if (sva_since_frame_r < 6'(SEQ_BUDGET)) begin
+        sva_since_frame_r <= sva_since_frame_r + 1'b1;
       end
-      JOB_SYNC0, JOB_SYNC1: late_mask.d = '1;
-      default: late_mask = '0;
-    endcase
+      if (sva_new_tdiff) begin
+        sva_since_tdiff_r <= 6'd1;
+      end else if (sva_since_tdiff_r < 6'(SEQ_BUDGET)) begin
+        sva_since_tdiff_r <= sva_since_tdiff_r + 1'b1;
+      end
+      if (sva_close_pair) begin
+        sva_unspaced_r <= 8'(3 * SEQ_BUDGET);
+      end else if (sva_unspaced_r != '0) begin
+        sva_unspaced_r <= sva_unspaced_r - 1'b1;
+      end
+    end
+  end
+
+  // Operand bits that a source holds after the grant clock for a later read.
+  // The offset in force (c of the frame job, d of the port jobs) is left out,
+  // because a register write can change it in any clock and the port latches
+  // flag a measurement whose jobs could read it across such a write.
+  function automatic seq_opnd_t held_mask(input job_e job);
+    held_mask = late_mask(job);
+    if (job == JOB_FRAME) begin
+      held_mask.c = '0;
+    end else if (job inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
+      held_mask.d = '0;
+    end
   endfunction
 
   // Operands of the running job as they stood in its grant clock
@@ -457,7 +561,12 @@ module odc_seq
 
   always_ff @(posedge i_clk) begin
     if (grant) begin
-      sva_opnd_r <= opnd;
+      sva_opnd_r <= '0;
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (pick[j]) begin
+          sva_opnd_r <= i_opnd[j] & held_mask(job_e'(j));
+        end
+      end
     end
   end
 
@@ -476,6 +585,17 @@ module odc_seq
   // Results belong to granted jobs
   a_res_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res.valid |-> sva_busy_r[o_res.job]);
+
+  // The first op formed from the source is the one the table gives
+  a_first_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> dec_op.x_sel == X_OPND && !dec_op.hi && dec_op.sub == sub_first &&
+      (dec_op.y_sel == (pick_code ? Y_PHASE : Y_B) ||
+       (dec_op.y_sel == Y_ZERO && pick_sync && opnd.mode[0])));
+
+  a_later_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> dec_op.x_sel != X_OPND && dec_op.y_sel != Y_PHASE);
 
   // A capture never meets a kept sum
   a_capture_alone :
@@ -506,7 +626,7 @@ module odc_seq
   // Sources hold the operand bits that a job reads after its grant clock
   a_opnd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r |-> ((i_opnd[job_r] ^ sva_opnd_r) & late_mask(job_r)) == '0);
+    active_r |-> (i_opnd[job_r] & held_mask(job_r)) == sva_opnd_r);
 
   // Sources keep one job each and hold the request until the grant
   a_src_one :
@@ -521,6 +641,11 @@ module odc_seq
       // Last result within the budget, counting the request clock as the first
       a_budget :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(SEQ_BUDGET));
+
+      // Two clocks less while the frame job and the time difference keep their spacing
+      a_budget_spaced :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
     end
   endgenerate
 

@@ -7,9 +7,9 @@ with an 8-bit fraction extension. A 72-bit timestamp takes two operations: the
 low operation works on ``{ns[31:0], frac[7:0]}`` and the high operation on
 ``ns[63:32]`` with the carry of the low one. Each job is a fixed micro-program
 from a constant table, and one operation issues every clock. The sequencer has
-no ports at the top level, but its timing bound is the reason for the spacing
-rules of `Datagram byte interface`_, and you need its results to predict the
-values of the units that use it.
+no ports at the top level, but its timing bound limits how long every unit
+waits for its results, and you need the results to predict the values of the
+units that use it.
 
 Jobs
 ~~~~
@@ -54,11 +54,13 @@ correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
    * - ``JOB_SYNC0``, ``JOB_SYNC1``
      - a = base time, b = increment, c = width, d = system time when the
        request was raised, mode[0] = skip the increment
-     - sel0 T = a + b (or a with mode[0]), sel1 E = T + c, sel2 R = T - d
-     - 6
+     - sel0 T = a + b (or a with mode[0]), sel1 E = (T + c) mod 2^40,
+       sel2 R = T - d
+     - 5
 
 Every result is a whole 72-bit value. The modulo-2^40 results of the port job
-are zero-extended, and the loop difference is sign-extended. The last result
+and the pulse end E are zero-extended, and the loop difference is
+sign-extended. The last result
 of a job is marked with ``last``. Three results carry flags, and every other
 result has both flag bits at zero.
 
@@ -85,25 +87,54 @@ result has both flag bits at zero.
 The sequencer reads only the operand bits that a job defines. Bits outside
 them are taken as zero, so b of ``JOB_FRAME`` is read as ``b[31:0]`` only and
 the low 8 bits of c as zero. In the same way the port job reads ``a[39:0]``,
-``b[39:0]``, ``c[31:0]`` and ``d[39:8]``, and the offset job ``a[71:8]`` and
-``b[71:8]``. The ``mode`` bit is read only by the time difference, the port
-and the SYNC jobs, and ``mode[1]`` is never read.
+``b[39:0]``, ``c[31:0]`` and ``d[39:8]``, the offset job ``a[71:8]`` and
+``b[71:8]``, and the SYNC jobs ``b[39:0]`` and ``c[31:0]`` beside the whole of
+a and d. The ``mode`` bit is read only by the time difference, the port and
+the SYNC jobs, and ``mode[1]`` is never read.
 
 Request, grant and result
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A source raises ``req[j]`` with its operands valid and holds both until
-``gnt[j]`` is high for one clock. The sequencer captures the operands at the
-end of the grant clock, so you can change them from the next clock on. The
-grant can come in the clock in which the request is first raised.
+``gnt[j]`` is high for one clock. The grant can come in the clock in which the
+request is first raised. A job computes with its operands as they are in the
+grant clock g, with one exception below. The sequencer reads most of them in
+that clock and holds the high words and the third-op words it needs later, but
+it reads the fields below in later clocks straight from the source.
 
-The results are broadcast on one bus, valid for one clock each, tagged with the
-job and ``sel``. The other fields of the bus have no meaning while ``valid`` is
-low. The result of the n-th operation of a job granted in clock g
-is valid in clock g + n + 1, so a frame job alone delivers t0, the compensated
-time and the local time in clocks g + 3, g + 5 and g + 7. A source must keep at
-most one job open. It raises its request again at the earliest in the clock
-after the result with ``last`` set.
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Field
+     - Read in clock
+     - Rule
+   * - ``JOB_PORT1`` to ``JOB_PORT3``
+     - b (the port-0 time of the measurement)
+     - g + 1
+     - Held by the source
+   * - ``JOB_SYNC0``, ``JOB_SYNC1``
+     - d (the time of the request)
+     - g + 3 and g + 4
+     - Held by the source
+   * - ``JOB_FRAME``
+     - c (the offset in force)
+     - c[39:0] in g + 4, c[71:40] in g + 5
+     - Read as it is in those clocks
+   * - ``JOB_PORT1`` to ``JOB_PORT3``
+     - d (the offset in force)
+     - g + 3, or g + 1 without the loop difference
+     - Read as it is in that clock
+
+A source must keep each field marked as held at its grant-clock value until the
+job's last result. You can change every other operand bit from clock g + 1 on.
+The offset in force is the exception: a register write can change it in any
+clock, and the frame and port jobs then compute with the value of the clock in
+which they read it, so a write between the grant and the read reaches the
+result, and a write between g + 4 and g + 5 splits the frame job's local time
+between the two values. The port latches flag such a measurement (section
+`Port receive latches`_). The assertion ``a_opnd_held`` in ``odc_seq`` checks
+the held fields in simulation.
 
 Scheduling
 ~~~~~~~~~~
@@ -129,44 +160,43 @@ Each operation passes three stages, one clock each:
 
 * Issue. The micro-program gives the operation, and the two adder inputs are
   selected and registered, a subtrahend already inverted. They come from the
-  operand registers, from the operands captured in the grant clock, or from the
-  sum of the operation before, which is forwarded without a stall.
+  source, from the 72-bit register A, or from the sum of the operation before,
+  which is forwarded without a stall. A keeps the sums that later operations
+  reuse (t0, t_k and T). At the grant it takes the high word of a into its low
+  half and a 32-bit word into its high half (b[31:0] of the frame job, the high
+  word of b of the time difference and the offset step, c[31:0] of the port
+  and SYNC jobs), for the operations in clocks g + 1 and g + 2.
 * Execute. The adder adds the two registers and the carry. The sum is
   formatted into the 72-bit result and registered.
 * Result. The result is on the bus, and the range checks behind the flags
   compare it with powers of two.
 
 The adder is the only carry chain of the execute stage and adds registers to
-registers. No stage has more than one carry chain.
+registers. It is written as a carry tree of six levels, so synthesis keeps it
+at that depth. No stage has more than one carry chain.
 
 Time bound
 ~~~~~~~~~~
 
 Every job delivers its last result no later than the 42nd clock
 (``SEQ_BUDGET``) counted from its request clock as the first, so a unit that
-registers the result has it after one byte time. This holds under one
-requirement on the sources, which the byte-interface spacing provides:
-
-* Requests of ``JOB_FRAME`` and ``JOB_TDIFF`` are at least 42 clocks apart
-  from each other.
-
-Nothing else is assumed. Offset steps can be requested in any clock, and the
-port, LATCH and SYNC sources are limited only by the rule of one open job
-each.
+registers the result has it after one byte time. Nothing is assumed about the
+sources beyond the rule of one open job each: any source can request in any
+clock.
 
 In the worst case a request meets one job from every other source before its
-own. The frame job and the time difference cannot both be among them: each of
-the two finishes within 42 clocks of its request, the time difference follows
-the frame job in the round-robin order, and the spacing keeps the second from
-waiting while the first is served. The count is therefore as follows.
+own, the job in progress when it was raised included. The count of operations
+is therefore as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Sources
      - Operations
-   * - Frame job or time difference, the larger
+   * - Frame job
      - 6
+   * - Time difference
+     - 2
    * - Offset step
      - 2
    * - Ports 1 to 3 with loop differences
@@ -174,16 +204,21 @@ waiting while the first is served. The count is therefore as follows.
    * - Four LATCH slots
      - 8
    * - SYNC0 and SYNC1
-     - 12
+     - 10
    * - Total
      - 40
 
 The 40 operations issue in 40 consecutive clocks starting with the request
 clock, and the last result follows two clocks after its operation issues, one
 clock to execute and one on the bus, in the 42nd clock. The bound is met with
-no slack, so a new job, or an operation added to a job, needs a new count. If
-the frame job and the time difference are requested closer than 42 clocks, a
-job can take up to 44 clocks.
+no slack for this mix, so a new job, or an operation added to a job, needs a
+new count.
+
+With the byte-interface spacing, requests of ``JOB_FRAME`` and ``JOB_TDIFF``
+are at least 42 clocks apart. Each of the two finishes within 42 clocks of its
+request and the time difference follows the frame job in the round-robin
+order, so they are never both ahead of a request. The worst case is then 38
+operations, and every job finishes within 40 clocks.
 
 Reset
 ~~~~~

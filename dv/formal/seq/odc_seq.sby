@@ -1,10 +1,13 @@
 [tasks]
 prove
+spaced
 bmc
 
 [options]
 prove: mode prove
 prove: depth 48
+spaced: mode prove
+spaced: depth 48
 bmc: mode bmc
 bmc: depth 60
 
@@ -12,7 +15,9 @@ bmc: depth 60
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
+prove: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
+spaced: read_slang -DSYNTHESIS -DSEQ_SPACED odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
+bmc: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
 prep -top odc_seq_formal
 
 [files]

@@ -11,6 +11,14 @@ module odc_seq_formal
 
   localparam int AGE_W = 6;
 
+  // Last-result bound. With the byte-interface spacing of the frame job and the
+  // time difference it is two clocks less than the budget.
+`ifdef SEQ_SPACED
+  localparam int BOUND = SEQ_BUDGET - 2;
+`else
+  localparam int BOUND = SEQ_BUDGET;
+`endif
+
   logic     [NUM_JOBS-1:0] gnt;
   seq_res_t                res;
 
@@ -98,6 +106,7 @@ module odc_seq_formal
   end
 
   // Frame and time-difference requests keep a byte time from each other
+`ifdef SEQ_SPACED
   always_comb begin
     if (i_rst_n) begin
       assume (!(new_req[JOB_FRAME] && new_req[JOB_TDIFF]));
@@ -105,12 +114,13 @@ module odc_seq_formal
       assume (!new_req[JOB_TDIFF] || since_frame_r >= AGE_W'(SEQ_BUDGET));
     end
   end
+`endif
 
   always_comb begin
     age_ok  = 1'b1;
     ages_ok = 1'b1;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      age_ok  = age_ok && age_r[j] < AGE_W'(SEQ_BUDGET);
+      age_ok  = age_ok && age_r[j] < AGE_W'(BOUND);
       ages_ok = ages_ok && (held_r[j] || busy_r[j] || age_r[j] == '0);
     end
   end
@@ -173,6 +183,8 @@ module odc_seq_formal
 
   a_age_idle :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || ages_ok);
+
+`ifdef SEQ_SPACED
   a_frame_since :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !frame_open ||
                    since_frame_r == age_r[JOB_FRAME]);
@@ -183,6 +195,7 @@ module odc_seq_formal
   // The spacing keeps the frame job and the time difference from being open together
   a_pair_apart :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || !(frame_open && tdiff_open));
+`endif
 
   // The round-robin mask covers every slot after the last grant, or none
   a_mask_shape :

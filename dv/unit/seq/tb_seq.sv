@@ -54,6 +54,7 @@ module tb_seq;
   int unsigned                last_pair_req = 0;
   bit                         pair_seen = 1'b0;
   bit                         expect_grant = 1'b0;
+  bit                         spaced = 1'b1;
   logic        [NUM_JOBS-1:0] req_drive = '0;
   seq_opnd_t   [NUM_JOBS-1:0] opnd_drive = '0;
 
@@ -293,7 +294,13 @@ module tb_seq;
 
   // Frame jobs must keep the byte-time spacing between their requests
   function automatic bit pair_allowed();
-    return !pair_seen || (cycle + 1 - last_pair_req >= SEQ_BUDGET);
+    return !spaced || !pair_seen || (cycle + 1 - last_pair_req >= SEQ_BUDGET);
+  endfunction
+
+  // Last-result bound: the budget, and two clocks less while the frame job and
+  // the time difference keep their spacing
+  function automatic int unsigned latency_bound();
+    return spaced ? SEQ_BUDGET - 2 : SEQ_BUDGET;
   endfunction
 
   // Drive whole vectors, so no simulator drops a bit written with a variable index
@@ -368,7 +375,7 @@ module tb_seq;
         flag_hits[j][res.flag]++;
         got_count[j]++;
         if (res.last) begin
-          `CHECK(cycle - req_cycle[j] + 1 <= SEQ_BUDGET, $sformatf(
+          `CHECK(cycle - req_cycle[j] + 1 <= latency_bound(), $sformatf(
                  "job %0d took %0d clocks", j, cycle - req_cycle[j] + 1));
           if (cycle - req_cycle[j] + 1 > max_age[j]) begin
             max_age[j] = cycle - req_cycle[j] + 1;
@@ -382,8 +389,8 @@ module tb_seq;
 
     // Pending jobs past the budget are lost
     for (int p = 0; p < NUM_JOBS; p++) begin
-      if (state[p] != SRC_IDLE && cycle - req_cycle[p] + 1 > SEQ_BUDGET) begin
-        fail($sformatf("job %0d still open after %0d clocks", p, SEQ_BUDGET));
+      if (state[p] != SRC_IDLE && cycle - req_cycle[p] + 1 > latency_bound()) begin
+        fail($sformatf("job %0d still open after %0d clocks", p, latency_bound()));
         state[p] = SRC_IDLE;
       end
     end
@@ -547,6 +554,30 @@ module tb_seq;
     tick();
     drain();
     $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
+
+    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET - 2, "worst case of the spaced count not reached");
+
+    $display("directed: worst case, every source in one clock, frame job and time difference together");
+    spaced = 1'b0;
+    reset_pulse(1);
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      op = gen_opnd(s);
+      op.mode[0] = job_e'(s) inside {JOB_PORT1, JOB_PORT2, JOB_PORT3};
+      launch(s, op);
+    end
+    tick();
+    drain();
+    $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
+    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET, "worst case of the full count not reached");
+
+    $display("saturation: every source at once, frame job and time difference unspaced");
+    auto_traffic = 1'b1;
+    req_percent  = 100;
+    run(3000);
+    auto_traffic = 1'b0;
+    drain();
+    run(SEQ_BUDGET);
+    spaced = 1'b1;
 
     $display("saturation: every source at once, back-to-back requests");
     auto_traffic = 1'b1;
