@@ -93,6 +93,16 @@ module odc_seq
     endcase
   endfunction
 
+  // Bits of the low word of b that a first op reads, all but the fraction of
+  // the offset step
+  function automatic logic [LO_W-1:0] b_read(input job_e job);
+    if (job == JOB_OFS) begin
+      b_read = {{(LO_W - TS_FRAC_W) {1'b1}}, {TS_FRAC_W{1'b0}}};
+    end else begin
+      b_read = '1;
+    end
+  endfunction
+
   // Written as comparisons, so no tool turns it into a ROM with state
   function automatic cls_e job_class(input job_e job);
     if (job == JOB_FRAME) begin
@@ -209,7 +219,6 @@ module odc_seq
   // Encode the picked source and its program, each bit an OR of picks
   logic [JOB_W-1:0] pick_job;
   logic [      2:0] pick_cls;
-  logic             pick_latch;
 
   always_comb begin
     pick_job = '0;
@@ -220,7 +229,6 @@ module odc_seq
         pick_cls = pick_cls | job_class(job_e'(j));
       end
     end
-    pick_latch = |pick[JOB_LATCH3:JOB_LATCH0];
   end
 
   // Operands read in the grant clock come from the picked source, and those
@@ -254,17 +262,6 @@ module odc_seq
       opnd_hold = opnd.b[HOLD_W-1:0];
     end else begin
       opnd_hold = opnd.c[HOLD_W-1:0];
-    end
-  end
-
-  // Look up the phase-code correction, read only by a first op
-  logic [PHASE_W-1:0] phase;
-
-  always_comb begin
-    if (pick_latch) begin
-      phase = LATCH_PHASE[opnd.code];
-    end else begin
-      phase = SOF_PHASE[opnd.code];
     end
   end
 
@@ -321,7 +318,7 @@ module odc_seq
   end
 
   // A after this clock. A grant loads the high word of a into A[39:0] and the
-  // held word into A[71:40]; a kept sum lands in its half.
+  // held word into A[71:40], and a kept sum lands in its half.
   logic [TS_W-1:0] a_nxt;
   logic [LO_W-1:0] sum;
   logic            carry_out;
@@ -343,23 +340,29 @@ module odc_seq
     a_r <= a_nxt;
   end
 
-  // Form the first op of a job straight from the picked source, so that the
-  // micro-program table stays off the grant path. It subtracts the phase-code
-  // correction or b, except for SYNC, which adds b unless mode[0] skips it.
-  logic            pick_code;
-  logic            pick_sync;
+  // Form the second adder input of the first op for every source before the
+  // pick, so that the phase table, the mode and the micro-program table stay
+  // off the grant path. The first op subtracts the phase-code correction or b,
+  // except for SYNC, which adds b unless mode[0] skips it.
   logic [LO_W-1:0] y_first;
   logic            sub_first;
 
+  logic [LO_W-1:0] b_first;
+
   always_comb begin
-    pick_code = pick[JOB_FRAME] | (|pick[JOB_PORT3:JOB_PORT1]) | pick_latch;
-    pick_sync = |pick[JOB_SYNC1:JOB_SYNC0];
-    sub_first = ~pick_sync;
-    if (pick_code) begin
-      y_first = LO_W'(phase);
-    end else begin
-      y_first = opnd.b[LO_W-1:0] & {LO_W{~(pick_sync & opnd.mode[0])}};
+    y_first = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      b_first = i_opnd[j].b[LO_W-1:0] & b_read(job_e'(j));
+      if (pick[j]) begin
+        unique case (job_class(job_e'(j)))
+          CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code]);
+          CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(SOF_PHASE[i_opnd[j].code]);
+          CLS_SYNC: y_first = y_first | (b_first & {LO_W{~i_opnd[j].mode[0]}});
+          default: y_first = y_first | ~b_first;
+        endcase
+      end
     end
+    sub_first = ~(|pick[JOB_SYNC1:JOB_SYNC0]);
   end
 
   // Select the adder inputs of the later ops, so the execute stage is a plain
@@ -381,7 +384,7 @@ module odc_seq
 
     if (!active_r) begin
       x_nxt        = opnd.a[LO_W-1:0];
-      y_nxt        = sub_first ? ~y_first : y_first;
+      y_nxt        = y_first;
       carry_in_nxt = sub_first;
     end else begin
       unique case (dec_op.x_sel)
@@ -587,11 +590,29 @@ module odc_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res.valid |-> sva_busy_r[o_res.job]);
 
   // The first op formed from the source is the one the table gives
+  logic [PHASE_W-1:0] sva_phase;
+  logic [   LO_W-1:0] sva_y_first;
+
+  always_comb begin
+    if (|pick[JOB_LATCH3:JOB_LATCH0]) begin
+      sva_phase = LATCH_PHASE[opnd.code];
+    end else begin
+      sva_phase = SOF_PHASE[opnd.code];
+    end
+    unique case (dec_op.y_sel)
+      Y_PHASE: sva_y_first = LO_W'(sva_phase);
+      Y_B: sva_y_first = opnd.b[LO_W-1:0];
+      default: sva_y_first = '0;
+    endcase
+    if (dec_op.sub) begin
+      sva_y_first = ~sva_y_first;
+    end
+  end
+
   a_first_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant |-> dec_op.x_sel == X_OPND && !dec_op.hi && dec_op.sub == sub_first &&
-      (dec_op.y_sel == (pick_code ? Y_PHASE : Y_B) ||
-       (dec_op.y_sel == Y_ZERO && pick_sync && opnd.mode[0])));
+      y_first == sva_y_first);
 
   a_later_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -148,7 +148,7 @@ module tb_seq;
         end
         expect_result(j, 2'd0, diff, {1'b0, outside_32(diff)});
       end
-      JOB_OFS: expect_result(j, 2'd0, op.a - op.b, 2'b00);
+      JOB_OFS: expect_result(j, 2'd0, {op.a[71:8], 8'h00} - {op.b[71:8], 8'h00}, 2'b00);
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         tk = low40(op.a - phase_fix(SOF_LATENCY, op.code));
         expect_result(j, 2'd0, tk, 2'b00);
@@ -244,8 +244,11 @@ module tb_seq;
         end
       end
       JOB_OFS: begin
-        op.a = {op.a[71:8], 8'h00};
-        op.b = $urandom_range(0, 3) == 0 ? op.a : {rand_ts() >> 8, 8'h00};
+        op.b = $urandom_range(0, 3) == 0 ? op.a : rand_ts();
+        if ($urandom_range(0, 1)) begin
+          op.a[7:0] = 8'h00;
+          op.b[7:0] = 8'h00;
+        end
       end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         op.a = low40(op.a);
