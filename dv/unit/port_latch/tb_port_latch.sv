@@ -451,10 +451,12 @@ module tb_port_latch
     check(irq_count == irq_before + 1, "double arm gives one pulse");
 
     // Port capture while its conversion waits for the grant
+    // Port 2 is converted first, so the round robin serves the next frame job
+    // before the held port-1 job, and t0 of the next frame arrives before it.
     $display("test: port slot busy");
     if (NUM_PORTS > 1) begin
       reg_write(REG_RX_STATUS, 32'hF, 1'b0);
-      set_returns(200, 100000, 100000);
+      set_returns(200, 100, 100000);
       fork
         run_frame(300, 1, 60);
         begin
@@ -462,6 +464,7 @@ module tb_port_latch
           grant_hold = 1;
         end
       join
+      measured = cur;
       set_returns(5, 100000, 100000);
       fork
         run_frame(300, 0, 0);
@@ -470,9 +473,13 @@ module tb_port_latch
           grant_hold = 0;
         end
       join
+      check_meas(measured, "busy-slot");
       reg_read(REG_RX_STATUS, data, hit);
       check(data[2] == 1'b1, "OVERRUN after a capture into a busy slot");
       check(data[0] == 1'b1, "measurement with a busy slot completes");
+      reg_write(REG_RX_STATUS, 32'h4, 1'b0);
+      reg_read(REG_RX_STATUS, data, hit);
+      check(data[3:0] == 4'b0001, $sformatf("writing one clears OVERRUN alone, RX_STATUS %b", data[3:0]));
     end
 
     // Host arm while a measurement waits for a silent port
@@ -515,8 +522,9 @@ module tb_port_latch
     check(irq_count == irq_before + 1, "one pulse for the arm at the start of frame");
 
 `ifdef ODC_SPACING_ERRORS
-    // Port-0 start of frame while the frame is converted
+    // Port-0 start of frame while the frame is converted, with the spacing assertion off
     $display("test: port-0 start of frame during the frame conversion");
+    $assertoff(0, dut.a_sof0_spacing);
     reg_write(REG_RX_STATUS, 32'hF, 1'b0);
     grant_hold = 1;
     set_returns(50, 70, 90);
@@ -557,6 +565,7 @@ module tb_port_latch
       check(data[3] == 1'b1, "ARM_LOST after an arm during the previous conversion");
       check(data[0] == 1'b1 && data[9] == 1'b1, "the earlier measurement completes with port 1");
     end
+    $asserton(0, dut.a_sof0_spacing);
 `endif
 
     // Random frames against the model
