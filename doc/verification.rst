@@ -126,8 +126,18 @@ exhaustive check of the SYNC placement rule.
      - Each kind of request lands around a low-word wrap
      - 12
    * - Sequencer ``prove``
-     - Every job finishes within 42 clocks, grants go only to requesters, no
-       result without a grant, nothing lost or duplicated
+     - For every source, with requests in any clock and one open job each:
+       the last result of every request comes within 42 clocks of it
+       (``a_budget``), grants go only to requesters, one at a time and never
+       in reset (``a_gnt_req``, ``a_gnt_one``, ``a_gnt_reset``), no source
+       with a job open is granted again (``a_gnt_fresh``), and no result
+       comes without an open job (``a_res_granted``). The names are the
+       concurrent assertions in ``odc_seq`` that check the same in every test
+     - Unbounded (k-induction at 48)
+   * - Sequencer ``spaced``
+     - As ``prove``, with requests of the frame job and the time difference at
+       least 42 clocks apart: the last result within 40 clocks
+       (``a_budget_spaced``)
      - Unbounded (k-induction at 48)
    * - SYNC ``coarse`` and ``fine``
      - No edge in the clock of a step, no stale compare after an unconstrained
