@@ -66,9 +66,9 @@ package odc_seq_pkg;
   localparam int ADD_W = 40;
   localparam int ADD_LEVELS = $clog2(ADD_W);
 
-  // Add with a Sklansky carry tree written out gate by gate. Area recovery
-  // turns an inferred adder into a ripple chain that just meets the clock, and
-  // this sum feeds the forward path, so the tree keeps it at log depth.
+  // Add with a Sklansky carry tree written out gate by gate, because synthesis
+  // maps an inferred adder to a ripple chain that only just meets the clock,
+  // and this sum feeds the forward path.
   function automatic logic [ADD_W:0] add_tree(input logic [ADD_W-1:0] x, input logic [ADD_W-1:0] y,
                                                input logic carry_in);
     logic [ADD_W-1:0] gen;

@@ -60,9 +60,8 @@ correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
 
 Every result is a whole 72-bit value. The modulo-2^40 results of the port job
 and the pulse end E are zero-extended, and the loop difference is
-sign-extended. The last result
-of a job is marked with ``last``. Three results carry flags, and every other
-result has both flag bits at zero.
+sign-extended. The last result of a job is marked with ``last``. Three results
+carry flags, and every other result has both flag bits at zero.
 
 .. list-table::
    :header-rows: 1
@@ -142,8 +141,8 @@ Scheduling
 The sequencer grants a new job only when the previous job has issued its last
 operation, and the first operation of the new job issues in the grant clock.
 Operations therefore follow each other without a gap while requests are
-waiting, and the capture of the new job's operands never meets an operation
-that still reads the old ones.
+waiting, and the words that a grant loads into A never meet an operation that
+still reads A.
 
 The grant goes round robin in a fixed order, starting after the source granted
 last: ``JOB_FRAME``, ``JOB_TDIFF``, ``JOB_OFS``, ``JOB_PORT1`` to
@@ -172,8 +171,7 @@ Each operation passes three stages, one clock each:
   compare it with powers of two.
 
 The adder is the only carry chain of the execute stage and adds registers to
-registers. It is written as a carry tree of six levels, so synthesis keeps it
-at that depth. No stage has more than one carry chain.
+registers. No stage has more than one carry chain.
 
 Time bound
 ~~~~~~~~~~
