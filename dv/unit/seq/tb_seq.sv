@@ -55,6 +55,7 @@ module tb_seq;
   bit                         pair_seen = 1'b0;
   bit                         expect_grant = 1'b0;
   bit                         spaced = 1'b1;
+  bit                         offset_swap = 1'b0;
   logic        [NUM_JOBS-1:0] req_drive = '0;
   seq_opnd_t   [NUM_JOBS-1:0] opnd_drive = '0;
 
@@ -281,6 +282,23 @@ module tb_seq;
     return op;
   endfunction
 
+  // Change the offset in force right after the grant. The frame and port jobs
+  // read it in a later clock, so their local times take the new value.
+  function automatic void swap_offset(input int j);
+    ts_t fresh;
+    ts_t base;
+    fresh = {rand_ts() >> 8, 8'h00};
+    if (job_e'(j) == JOB_FRAME) begin
+      base = opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code);
+      opnd_drive[j].c = fresh;
+      exp_value[j][2] = base - fresh;
+    end else if (job_e'(j) inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
+      base = low40(opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code));
+      opnd_drive[j].d = fresh;
+      exp_value[j][exp_count[j]-1] = low40(base - fresh);
+    end
+  endfunction
+
   // Start one job at the next clock
   function automatic void launch(input int j, input seq_opnd_t op);
     if (job_e'(j) inside {JOB_FRAME, JOB_TDIFF}) begin
@@ -342,6 +360,9 @@ module tb_seq;
         `CHECK(state[g] == SRC_PEND, $sformatf("grant to source %0d without request", g));
         state[g] = SRC_BUSY;
         req_drive[g] = 1'b0;
+        if (offset_swap) begin
+          swap_offset(g);
+        end
         garbage = random_opnd();
         opnd_drive[g] = (garbage & ~held_fields(g)) | (opnd_drive[g] & held_fields(g));
       end
@@ -462,6 +483,7 @@ module tb_seq;
   endtask
 
   task automatic directed_cases();
+    localparam job_e OFFSET_JOBS[4] = '{JOB_FRAME, JOB_PORT1, JOB_PORT2, JOB_PORT3};
     seq_opnd_t op;
     ts_t       limit;
     limit = ts_t'(1) << 31;
@@ -499,6 +521,17 @@ module tb_seq;
       op.b = low40(low40(op.a - phase_fix(SOF_LATENCY, op.code)) - low40(limit_cases[i] + op.c));
       single(JOB_PORT2, op);
     end
+
+    $display("directed: offset in force changed after the grant");
+    offset_swap = 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      foreach (OFFSET_JOBS[k]) begin
+        op = gen_opnd(OFFSET_JOBS[k]);
+        op.mode[0] = n[0];
+        single(OFFSET_JOBS[k], op);
+      end
+    end
+    offset_swap = 1'b0;
 
     $display("directed: SYNC guard and window limits");
     foreach (sync_cases[i]) begin
