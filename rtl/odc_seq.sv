@@ -17,6 +17,7 @@ module odc_seq
   localparam int HI_W = TS_W - TS32_W;
   localparam int PHASE_W = 11;
   localparam int JOB_W = $bits(job_e);
+  localparam int HOLD_W = HI_W;
 
   // Range limits on results, as bit positions of a timestamp
   localparam int RANGE_BIT = 31;
@@ -35,7 +36,8 @@ module odc_seq
   localparam phase_table_t SOF_PHASE = phase_table(SOF_LATENCY);
   localparam phase_table_t LATCH_PHASE = phase_table(LATCH_LATENCY);
 
-  // Operand bits each job uses
+  // Operand bits each job reads. The high words of a, b and c that a job
+  // needs after its grant clock are held in A from the grant.
   function automatic seq_opnd_t opnd_mask(input job_e job);
     opnd_mask = '0;
     unique case (job)
@@ -68,13 +70,37 @@ module odc_seq
       end
       JOB_SYNC0, JOB_SYNC1: begin
         opnd_mask.a = '1;
-        opnd_mask.b = '1;
-        opnd_mask.c = '1;
+        opnd_mask.b[LO_W-1:0] = '1;
+        opnd_mask.c[31:0] = '1;
         opnd_mask.d = '1;
         opnd_mask.mode[0] = 1'b1;
       end
       default: opnd_mask = '0;
     endcase
+  endfunction
+
+  // Operand bits a job reads after its grant clock, straight from its source
+  function automatic seq_opnd_t late_mask(input job_e job);
+    late_mask = '0;
+    unique case (job)
+      JOB_FRAME: late_mask.c[TS_W-1:TS_FRAC_W] = '1;
+      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
+        late_mask.b[LO_W-1:0] = '1;
+        late_mask.d[LO_W-1:TS_FRAC_W] = '1;
+      end
+      JOB_SYNC0, JOB_SYNC1: late_mask.d = '1;
+      default: late_mask = '0;
+    endcase
+  endfunction
+
+  // Bits of the low word of b that a first op reads, all but the fraction of
+  // the offset step
+  function automatic logic [LO_W-1:0] b_read(input job_e job);
+    if (job == JOB_OFS) begin
+      b_read = {{(LO_W - TS_FRAC_W) {1'b1}}, {TS_FRAC_W{1'b0}}};
+    end else begin
+      b_read = '1;
+    end
   endfunction
 
   // Written as comparisons, so no tool turns it into a ROM with state
@@ -100,14 +126,10 @@ module odc_seq
   logic  [  STEP_W-1:0] step_r;
   cls_e                 cls_r;
   job_e                 job_r;
-
-  // Operand registers
-  logic  [    TS_W-1:0] a_r;
-  logic  [    TS_W-1:0] b_r;
-  logic  [    TS_W-1:0] c_r;
-  logic  [    TS_W-1:0] d_r;
-  logic  [ PHASE_W-1:0] phase_r;
   logic                 mode_r;
+
+  // Kept sums, and the words held from the grant
+  logic  [    TS_W-1:0] a_r;
 
   // Execute stage, adder inputs registered at issue
   logic                 x_valid_r;
@@ -142,17 +164,26 @@ module odc_seq
       JOB_SYNC1
   };
 
-  // Round-robin pick in that order, starting after the last grant
+  // Slots below each slot that hold a set bit, as a prefix OR of log depth
+  function automatic logic [NUM_JOBS-1:0] set_below(input logic [NUM_JOBS-1:0] bits);
+    logic [NUM_JOBS-1:0] span;
+    span = bits;
+    for (int level = 0; (1 << level) < NUM_JOBS; level++) begin
+      span = span | (span << (1 << level));
+    end
+    set_below = span << 1;
+  endfunction
+
+  // Round-robin pick in that order: the lowest request after the last grant,
+  // or the lowest of all. The slots above the pick are the next mask.
   logic [NUM_JOBS-1:0] slot_req;
   logic [NUM_JOBS-1:0] req_after;
-  logic [NUM_JOBS-1:0] neg_after;
-  logic [NUM_JOBS-1:0] neg_all;
+  logic [NUM_JOBS-1:0] below_after;
+  logic [NUM_JOBS-1:0] below_all;
   logic [NUM_JOBS-1:0] slot_pick;
   logic [NUM_JOBS-1:0] pick_after;
   logic [NUM_JOBS-1:0] pick;
   logic                grant;
-  logic [   JOB_W-1:0] pick_job;
-  logic                pick_mode;
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -160,17 +191,17 @@ module odc_seq
     end
   end
 
-  assign req_after = slot_req & after_r;
-  assign neg_after = ~req_after + 1'b1;
-  assign neg_all   = ~slot_req + 1'b1;
+  assign req_after   = slot_req & after_r;
+  assign below_after = set_below(req_after);
+  assign below_all   = set_below(slot_req);
 
   always_comb begin
     if (|req_after) begin
-      slot_pick  = req_after & neg_after;
-      pick_after = (req_after | neg_after) ^ slot_pick;
+      slot_pick  = req_after & ~below_after;
+      pick_after = below_after;
     end else begin
-      slot_pick  = slot_req & neg_all;
-      pick_after = (slot_req | neg_all) ^ slot_pick;
+      slot_pick  = slot_req & ~below_all;
+      pick_after = below_all;
     end
   end
 
@@ -185,39 +216,54 @@ module odc_seq
   assign grant = i_rst_n & ~active_r & (|i_req);
   assign o_gnt = grant ? pick : '0;
 
-  // Encode the picked source
+  // Encode the picked source and its program, each bit an OR of picks
+  logic [JOB_W-1:0] pick_job;
+  logic [      2:0] pick_cls;
+
   always_comb begin
     pick_job = '0;
+    pick_cls = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (pick[j]) begin
         pick_job = pick_job | JOB_W'(j);
+        pick_cls = pick_cls | job_class(job_e'(j));
       end
     end
   end
 
-  // Capture the used operand bits of the picked source
-  seq_opnd_t               capture;
-  logic      [PHASE_W-1:0] capture_phase;
+  // Operands read in the grant clock come from the picked source, and those
+  // read later from the running job
+  seq_opnd_t                opnd;
+  seq_opnd_t                opnd_late;
+  logic      [  HOLD_W-1:0] opnd_hold;
+  logic      [NUM_JOBS-1:0] running;
 
   always_comb begin
-    capture = '0;
+    running = NUM_JOBS'(1) << job_r;
+    opnd = '0;
+    opnd_late = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (pick[j]) begin
-        capture = capture | (i_opnd[j] & opnd_mask(job_e'(j)));
+        opnd = opnd | (i_opnd[j] & opnd_mask(job_e'(j)) & ~late_mask(job_e'(j)));
+      end
+      if (running[j]) begin
+        opnd_late = opnd_late | (i_opnd[j] & late_mask(job_e'(j)));
       end
     end
   end
 
-  // Look up the phase-code correction of the picked source
+  // Pick the word that A[71:40] holds from the grant: the high word of b for
+  // the time difference and the offset step, b[31:0] for the frame job, and
+  // c[31:0] for the others
   always_comb begin
-    if (job_class(job_e'(pick_job)) == CLS_LATCH) begin
-      capture_phase = LATCH_PHASE[capture.code];
+    if (pick[JOB_TDIFF] || pick[JOB_OFS]) begin
+      opnd_hold = opnd.b[TS_W-1:LO_W];
+    end else if (pick[JOB_FRAME]) begin
+      opnd_hold = opnd.b[HOLD_W-1:0];
     end else begin
-      capture_phase = SOF_PHASE[capture.code];
+      opnd_hold = opnd.c[HOLD_W-1:0];
     end
   end
-
-  assign pick_mode = capture.mode[0];
 
   // Decode the next micro-op
   cls_e              dec_cls;
@@ -232,8 +278,8 @@ module odc_seq
       dec_mode = mode_r;
       dec_step = step_r;
     end else begin
-      dec_cls  = job_class(job_e'(pick_job));
-      dec_mode = pick_mode;
+      dec_cls  = cls_e'(pick_cls);
+      dec_mode = opnd.mode[0];
       dec_step = '0;
     end
     dec_valid = active_r | grant;
@@ -254,6 +300,7 @@ module odc_seq
       step_r    <= '0;
       cls_r     <= CLS_FRAME;
       job_r     <= JOB_FRAME;
+      mode_r    <= 1'b0;
       x_valid_r <= 1'b0;
     end else begin
       active_r  <= dec_valid & ~dec_op.last;
@@ -263,71 +310,91 @@ module odc_seq
         step_r  <= STEP_W'(1);
         cls_r   <= dec_cls;
         job_r   <= job_e'(pick_job);
+        mode_r  <= dec_mode;
       end else if (active_r) begin
         step_r <= step_r + 1'b1;
       end
     end
   end
 
-  // Operand words as they stand after this clock: a grant loads them, and a
-  // kept sum lands in its half of A
-  logic [   TS_W-1:0] a_nxt;
-  logic [   TS_W-1:0] b_nxt;
-  logic [   TS_W-1:0] c_nxt;
-  logic [   TS_W-1:0] d_nxt;
-  logic [PHASE_W-1:0] phase_nxt;
-  logic [   LO_W-1:0] sum;
-  logic               carry_out;
+  // A after this clock. A grant loads the high word of a into A[39:0] and the
+  // held word into A[71:40], and a kept sum lands in its half.
+  logic [TS_W-1:0] a_nxt;
+  logic [LO_W-1:0] sum;
+  logic            carry_out;
 
   always_comb begin
+    a_nxt = a_r;
     if (grant) begin
-      a_nxt     = capture.a;
-      b_nxt     = capture.b;
-      c_nxt     = capture.c;
-      d_nxt     = capture.d;
-      phase_nxt = capture_phase;
-    end else begin
-      a_nxt     = a_r;
-      b_nxt     = b_r;
-      c_nxt     = c_r;
-      d_nxt     = d_r;
-      phase_nxt = phase_r;
-      if (x_valid_r && x_op_r.wr_a) begin
-        if (x_op_r.hi) begin
-          a_nxt[TS_W-1:LO_W] = sum[HI_W-1:0];
-        end else begin
-          a_nxt[LO_W-1:0] = sum;
-        end
+      a_nxt = {opnd_hold, LO_W'(opnd.a[TS_W-1:LO_W])};
+    end else if (x_valid_r && x_op_r.wr_a) begin
+      if (x_op_r.hi) begin
+        a_nxt[TS_W-1:LO_W] = sum[HI_W-1:0];
+      end else begin
+        a_nxt[LO_W-1:0] = sum;
       end
     end
   end
 
-  // Select the adder inputs of the decoded micro-op, so the execute stage is a
-  // plain add of registers. The sum of the executing op forwards into X.
+  always_ff @(posedge i_clk) begin
+    a_r <= a_nxt;
+  end
+
+  // Form the second adder input of the first op for every source before the
+  // pick, so that the phase table, the mode and the micro-program table stay
+  // off the grant path. The first op subtracts the phase-code correction or b,
+  // except for SYNC, which adds b unless mode[0] skips it.
+  logic [LO_W-1:0] y_first;
+  logic            sub_first;
+
+  logic [LO_W-1:0] b_first;
+
+  always_comb begin
+    y_first = '0;
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      b_first = i_opnd[j].b[LO_W-1:0] & b_read(job_e'(j));
+      if (pick[j]) begin
+        unique case (job_class(job_e'(j)))
+          CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code]);
+          CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(SOF_PHASE[i_opnd[j].code]);
+          CLS_SYNC: y_first = y_first | (b_first & {LO_W{~i_opnd[j].mode[0]}});
+          default: y_first = y_first | ~b_first;
+        endcase
+      end
+    end
+    sub_first = ~(|pick[JOB_SYNC1:JOB_SYNC0]);
+  end
+
+  // Select the adder inputs of the later ops, so the execute stage is a plain
+  // add of registers. X_KEEP reads A with the sum of the executing op
+  // forwarded, X_HOLD reads A as the grant left it.
   logic [LO_W-1:0] x_nxt;
   logic [LO_W-1:0] y_word;
   logic [LO_W-1:0] y_nxt;
   logic            carry_in_nxt;
 
   always_comb begin
-    if (dec_op.x_sum) begin
-      x_nxt = sum;
-    end else if (dec_op.hi) begin
-      x_nxt = LO_W'(a_nxt[TS_W-1:LO_W]);
-    end else begin
-      x_nxt = a_nxt[LO_W-1:0];
-    end
-
     unique case (dec_op.y_sel)
-      Y_B: y_word = dec_op.hi ? LO_W'(b_nxt[TS_W-1:LO_W]) : b_nxt[LO_W-1:0];
-      Y_C: y_word = dec_op.hi ? LO_W'(c_nxt[TS_W-1:LO_W]) : c_nxt[LO_W-1:0];
-      Y_D: y_word = dec_op.hi ? LO_W'(d_nxt[TS_W-1:LO_W]) : d_nxt[LO_W-1:0];
-      Y_PHASE: y_word = LO_W'(phase_nxt);
+      Y_B: y_word = opnd_late.b[LO_W-1:0];
+      Y_C: y_word = dec_op.hi ? LO_W'(opnd_late.c[TS_W-1:LO_W]) : opnd_late.c[LO_W-1:0];
+      Y_D: y_word = dec_op.hi ? LO_W'(opnd_late.d[TS_W-1:LO_W]) : opnd_late.d[LO_W-1:0];
+      Y_HOLD: y_word = LO_W'(a_r[TS_W-1:LO_W]);
       default: y_word = '0;
     endcase
 
-    y_nxt = dec_op.sub ? ~y_word : y_word;
-    carry_in_nxt = dec_op.hi ? carry_out : dec_op.sub;
+    if (!active_r) begin
+      x_nxt        = opnd.a[LO_W-1:0];
+      y_nxt        = y_first;
+      carry_in_nxt = sub_first;
+    end else begin
+      unique case (dec_op.x_sel)
+        X_HOLD: x_nxt = a_r[LO_W-1:0];
+        X_SUM: x_nxt = sum;
+        default: x_nxt = dec_op.hi ? LO_W'(a_nxt[TS_W-1:LO_W]) : a_nxt[LO_W-1:0];
+      endcase
+      y_nxt = dec_op.sub ? ~y_word : y_word;
+      carry_in_nxt = dec_op.hi ? carry_out : dec_op.sub;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -338,19 +405,7 @@ module odc_seq
   end
 
   // Execute
-  assign {carry_out, sum} = {1'b0, x_r} + {1'b0, y_r} + (LO_W + 1)'(carry_in_r);
-
-  // Operand capture at the grant, or a kept sum
-  always_ff @(posedge i_clk) begin
-    a_r <= a_nxt;
-    if (grant) begin
-      b_r     <= capture.b;
-      c_r     <= capture.c;
-      d_r     <= capture.d;
-      phase_r <= capture_phase;
-      mode_r  <= capture.mode[0];
-    end
-  end
+  assign {carry_out, sum} = add_tree(x_r, y_r, carry_in_r);
 
   // Format the result. Every low op leaves its sum in the low word, and a high
   // op keeps it there, so a wide result is the high sum over the low sum of the
@@ -444,6 +499,80 @@ module odc_seq
     end
   end
 
+  // Track the spacing of new frame and time-difference requests. A pair closer
+  // than the budget blocks the tighter bound for three budgets.
+  localparam int SPACED_BOUND = SEQ_BUDGET - 2;
+
+  logic       sva_frame_held_r;
+  logic       sva_tdiff_held_r;
+  logic       sva_new_frame;
+  logic       sva_new_tdiff;
+  logic [5:0] sva_since_frame_r;
+  logic [5:0] sva_since_tdiff_r;
+  logic [7:0] sva_unspaced_r;
+  logic       sva_close_pair;
+
+  assign sva_new_frame = i_req[JOB_FRAME] & ~sva_frame_held_r;
+  assign sva_new_tdiff = i_req[JOB_TDIFF] & ~sva_tdiff_held_r;
+  assign sva_close_pair = (sva_new_frame && sva_new_tdiff) ||
+      (sva_new_frame && sva_since_tdiff_r < 6'(SEQ_BUDGET)) ||
+      (sva_new_tdiff && sva_since_frame_r < 6'(SEQ_BUDGET));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_frame_held_r  <= 1'b0;
+      sva_tdiff_held_r  <= 1'b0;
+      sva_since_frame_r <= 6'(SEQ_BUDGET);
+      sva_since_tdiff_r <= 6'(SEQ_BUDGET);
+      sva_unspaced_r    <= '0;
+    end else begin
+      sva_frame_held_r <= i_req[JOB_FRAME] & ~o_gnt[JOB_FRAME];
+      sva_tdiff_held_r <= i_req[JOB_TDIFF] & ~o_gnt[JOB_TDIFF];
+      if (sva_new_frame) begin
+        sva_since_frame_r <= 6'd1;
+      end else if (sva_since_frame_r < 6'(SEQ_BUDGET)) begin
+        sva_since_frame_r <= sva_since_frame_r + 1'b1;
+      end
+      if (sva_new_tdiff) begin
+        sva_since_tdiff_r <= 6'd1;
+      end else if (sva_since_tdiff_r < 6'(SEQ_BUDGET)) begin
+        sva_since_tdiff_r <= sva_since_tdiff_r + 1'b1;
+      end
+      if (sva_close_pair) begin
+        sva_unspaced_r <= 8'(3 * SEQ_BUDGET);
+      end else if (sva_unspaced_r != '0) begin
+        sva_unspaced_r <= sva_unspaced_r - 1'b1;
+      end
+    end
+  end
+
+  // Operand bits that a source holds after the grant clock for a later read.
+  // The offset in force (c of the frame job, d of the port jobs) is left out,
+  // because a register write can change it in any clock and the port latches
+  // flag a measurement whose jobs could read it across such a write.
+  function automatic seq_opnd_t held_mask(input job_e job);
+    held_mask = late_mask(job);
+    if (job == JOB_FRAME) begin
+      held_mask.c = '0;
+    end else if (job inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
+      held_mask.d = '0;
+    end
+  endfunction
+
+  // Operands of the running job as they stood in its grant clock
+  seq_opnd_t sva_opnd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (grant) begin
+      sva_opnd_r <= '0;
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (pick[j]) begin
+          sva_opnd_r <= i_opnd[j] & held_mask(job_e'(j));
+        end
+      end
+    end
+  end
+
   // Grants go to requesters, one at a time, never during reset
   a_gnt_req :
   assert property (@(posedge i_clk) (o_gnt & ~i_req) == '0);
@@ -452,9 +581,42 @@ module odc_seq
   a_gnt_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> o_gnt == '0 && !o_res.valid);
 
+  // A grant starts a job only at a source with none open
+  a_gnt_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & sva_busy_r) == '0);
+
   // Results belong to granted jobs
   a_res_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res.valid |-> sva_busy_r[o_res.job]);
+
+  // The first op formed from the source is the one the table gives
+  logic [PHASE_W-1:0] sva_phase;
+  logic [   LO_W-1:0] sva_y_first;
+
+  always_comb begin
+    if (|pick[JOB_LATCH3:JOB_LATCH0]) begin
+      sva_phase = LATCH_PHASE[opnd.code];
+    end else begin
+      sva_phase = SOF_PHASE[opnd.code];
+    end
+    unique case (dec_op.y_sel)
+      Y_PHASE: sva_y_first = LO_W'(sva_phase);
+      Y_B: sva_y_first = opnd.b[LO_W-1:0];
+      default: sva_y_first = '0;
+    endcase
+    if (dec_op.sub) begin
+      sva_y_first = ~sva_y_first;
+    end
+  end
+
+  a_first_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant |-> dec_op.x_sel == X_OPND && !dec_op.hi && dec_op.sub == sub_first &&
+      y_first == sva_y_first);
+
+  a_later_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> dec_op.x_sel != X_OPND && dec_op.y_sel != Y_PHASE);
 
   // A capture never meets a kept sum
   a_capture_alone :
@@ -482,6 +644,11 @@ module odc_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     x_valid_r && x_op_r.last |-> x_op_r.emit);
 
+  // Sources hold the operand bits that a job reads after its grant clock
+  a_opnd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (i_opnd[job_r] & held_mask(job_r)) == sva_opnd_r);
+
   // Sources keep one job each and hold the request until the grant
   a_src_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & sva_busy_r) == '0);
@@ -495,6 +662,11 @@ module odc_seq
       // Last result within the budget, counting the request clock as the first
       a_budget :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(SEQ_BUDGET));
+
+      // Two clocks less while the frame job and the time difference keep their spacing
+      a_budget_spaced :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
     end
   endgenerate
 

@@ -54,6 +54,8 @@ module tb_seq;
   int unsigned                last_pair_req = 0;
   bit                         pair_seen = 1'b0;
   bit                         expect_grant = 1'b0;
+  bit                         spaced = 1'b1;
+  bit                         offset_swap = 1'b0;
   logic        [NUM_JOBS-1:0] req_drive = '0;
   seq_opnd_t   [NUM_JOBS-1:0] opnd_drive = '0;
 
@@ -89,6 +91,37 @@ module tb_seq;
     return value & ((ts_t'(1) << LO_BITS) - ts_t'(1));
   endfunction
 
+  function automatic seq_opnd_t random_opnd();
+    return {
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    };
+  endfunction
+
+  // Operand bits that a source holds after the grant, until the last result
+  function automatic seq_opnd_t held_fields(input int j);
+    seq_opnd_t held;
+    held = '0;
+    case (job_e'(j))
+      JOB_FRAME: held.c[71:8] = '1;
+      JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
+        held.b[39:0] = '1;
+        held.d[39:8] = '1;
+      end
+      JOB_SYNC0, JOB_SYNC1: held.d = '1;
+      default: held = '0;
+    endcase
+    return held;
+  endfunction
+
   function automatic void expect_result(input int j, input logic [1:0] sel, input ts_t value,
                                         input logic [1:0] flag);
     exp_sel[j][exp_count[j]]   = sel;
@@ -116,7 +149,7 @@ module tb_seq;
         end
         expect_result(j, 2'd0, diff, {1'b0, outside_32(diff)});
       end
-      JOB_OFS: expect_result(j, 2'd0, op.a - op.b, 2'b00);
+      JOB_OFS: expect_result(j, 2'd0, {op.a[71:8], 8'h00} - {op.b[71:8], 8'h00}, 2'b00);
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         tk = low40(op.a - phase_fix(SOF_LATENCY, op.code));
         expect_result(j, 2'd0, tk, 2'b00);
@@ -131,12 +164,12 @@ module tb_seq;
         expect_result(j, 2'd0, op.a - phase_fix(LATCH_LATENCY, op.code), 2'b00);
       end
       default: begin
-        target = op.mode[0] ? op.a : op.a + op.b;
+        target = op.mode[0] ? op.a : op.a + low40(op.b);
         remain = target - op.d;
         late   = $signed(remain) < $signed(ts_t'(SYNC_GUARD_NS) * 256);
         window = !late && ($signed(remain) < $signed((ts_t'(1) << (SYNC_WINDOW_NS_W - 1)) * 256));
         expect_result(j, 2'd0, target, 2'b00);
-        expect_result(j, 2'd1, target + op.c, 2'b00);
+        expect_result(j, 2'd1, low40(target + ts_t'(op.c[31:0])), 2'b00);
         expect_result(j, 2'd2, remain, {window, late});
       end
     endcase
@@ -212,8 +245,11 @@ module tb_seq;
         end
       end
       JOB_OFS: begin
-        op.a = {op.a[71:8], 8'h00};
-        op.b = $urandom_range(0, 3) == 0 ? op.a : {rand_ts() >> 8, 8'h00};
+        op.b = $urandom_range(0, 3) == 0 ? op.a : rand_ts();
+        if ($urandom_range(0, 1)) begin
+          op.a[7:0] = 8'h00;
+          op.b[7:0] = 8'h00;
+        end
       end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         op.a = low40(op.a);
@@ -229,8 +265,8 @@ module tb_seq;
       end
       default: begin
         op.b   = $urandom_range(0, 1) ? {32'h0, $urandom(), 8'h00} : rand_ts();
-        op.c   = $urandom_range(0, 1) ? {32'h0, $urandom(), 8'h00} : rand_ts();
-        target = op.mode[0] ? op.a : op.a + op.b;
+        op.c   = $urandom_range(0, 1) ? {40'h0, 6'h0, 18'($urandom()), 8'h00} : rand_ts();
+        target = op.mode[0] ? op.a : op.a + low40(op.b);
         case ($urandom_range(
             0, 5
         ))
@@ -244,6 +280,23 @@ module tb_seq;
       end
     endcase
     return op;
+  endfunction
+
+  // Change the offset in force right after the grant. The frame and port jobs
+  // read it in a later clock, so their local times take the new value.
+  function automatic void swap_offset(input int j);
+    ts_t fresh;
+    ts_t base;
+    fresh = {rand_ts() >> 8, 8'h00};
+    if (job_e'(j) == JOB_FRAME) begin
+      base = opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code);
+      opnd_drive[j].c = fresh;
+      exp_value[j][2] = base - fresh;
+    end else if (job_e'(j) inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
+      base = low40(opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code));
+      opnd_drive[j].d = fresh;
+      exp_value[j][exp_count[j]-1] = low40(base - fresh);
+    end
   endfunction
 
   // Start one job at the next clock
@@ -262,7 +315,13 @@ module tb_seq;
 
   // Frame jobs must keep the byte-time spacing between their requests
   function automatic bit pair_allowed();
-    return !pair_seen || (cycle + 1 - last_pair_req >= SEQ_BUDGET);
+    return !spaced || !pair_seen || (cycle + 1 - last_pair_req >= SEQ_BUDGET);
+  endfunction
+
+  // Last-result bound: the budget, and two clocks less while the frame job and
+  // the time difference keep their spacing
+  function automatic int unsigned latency_bound();
+    return spaced ? SEQ_BUDGET - 2 : SEQ_BUDGET;
   endfunction
 
   // Drive whole vectors, so no simulator drops a bit written with a variable index
@@ -301,19 +360,11 @@ module tb_seq;
         `CHECK(state[g] == SRC_PEND, $sformatf("grant to source %0d without request", g));
         state[g] = SRC_BUSY;
         req_drive[g] = 1'b0;
-        garbage = {
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom(),
-          $urandom()
-        };
-        opnd_drive[g] = garbage;
+        if (offset_swap) begin
+          swap_offset(g);
+        end
+        garbage = random_opnd();
+        opnd_drive[g] = (garbage & ~held_fields(g)) | (opnd_drive[g] & held_fields(g));
       end
     end
 
@@ -348,21 +399,22 @@ module tb_seq;
         flag_hits[j][res.flag]++;
         got_count[j]++;
         if (res.last) begin
-          `CHECK(cycle - req_cycle[j] + 1 <= SEQ_BUDGET, $sformatf(
+          `CHECK(cycle - req_cycle[j] + 1 <= latency_bound(), $sformatf(
                  "job %0d took %0d clocks", j, cycle - req_cycle[j] + 1));
           if (cycle - req_cycle[j] + 1 > max_age[j]) begin
             max_age[j] = cycle - req_cycle[j] + 1;
           end
           done_jobs[j]++;
           state[j] = SRC_IDLE;
+          opnd_drive[j] = random_opnd();
         end
       end
     end
 
     // Pending jobs past the budget are lost
     for (int p = 0; p < NUM_JOBS; p++) begin
-      if (state[p] != SRC_IDLE && cycle - req_cycle[p] + 1 > SEQ_BUDGET) begin
-        fail($sformatf("job %0d still open after %0d clocks", p, SEQ_BUDGET));
+      if (state[p] != SRC_IDLE && cycle - req_cycle[p] + 1 > latency_bound()) begin
+        fail($sformatf("job %0d still open after %0d clocks", p, latency_bound()));
         state[p] = SRC_IDLE;
       end
     end
@@ -431,6 +483,7 @@ module tb_seq;
   endtask
 
   task automatic directed_cases();
+    localparam job_e OFFSET_JOBS[4] = '{JOB_FRAME, JOB_PORT1, JOB_PORT2, JOB_PORT3};
     seq_opnd_t op;
     ts_t       limit;
     limit = ts_t'(1) << 31;
@@ -468,6 +521,17 @@ module tb_seq;
       op.b = low40(low40(op.a - phase_fix(SOF_LATENCY, op.code)) - low40(limit_cases[i] + op.c));
       single(JOB_PORT2, op);
     end
+
+    $display("directed: offset in force changed after the grant");
+    offset_swap = 1'b1;
+    for (int n = 0; n < 8; n++) begin
+      foreach (OFFSET_JOBS[k]) begin
+        op = gen_opnd(OFFSET_JOBS[k]);
+        op.mode[0] = n[0];
+        single(OFFSET_JOBS[k], op);
+      end
+    end
+    offset_swap = 1'b0;
 
     $display("directed: SYNC guard and window limits");
     foreach (sync_cases[i]) begin
@@ -526,6 +590,30 @@ module tb_seq;
     tick();
     drain();
     $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
+
+    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET - 2, "worst case of the spaced count not reached");
+
+    $display("directed: worst case, every source in one clock, frame job and time difference together");
+    spaced = 1'b0;
+    reset_pulse(1);
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      op = gen_opnd(s);
+      op.mode[0] = job_e'(s) inside {JOB_PORT1, JOB_PORT2, JOB_PORT3};
+      launch(s, op);
+    end
+    tick();
+    drain();
+    $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
+    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET, "worst case of the full count not reached");
+
+    $display("saturation: every source at once, frame job and time difference unspaced");
+    auto_traffic = 1'b1;
+    req_percent  = 100;
+    run(3000);
+    auto_traffic = 1'b0;
+    drain();
+    run(SEQ_BUDGET);
+    spaced = 1'b1;
 
     $display("saturation: every source at once, back-to-back requests");
     auto_traffic = 1'b1;
