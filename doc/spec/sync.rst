@@ -297,27 +297,54 @@ period to the next, measured on the fine grid. With the slew limit L (trim
 units) and one servo update per cycle of C ns,
 s = L * 2^-32 * (C / 1.875) ns. With k updates per period the term is k * s.
 
-Consecutive SYNC0 periods differ by a whole number of fine steps, at most
+Consecutive SYNC0 periods differ by a whole number of fine steps. Write
+s = 30 m + r units with 0 <= r < 30. The difference is at most
 
 .. code::
 
-   1 step                     if s <= 14 units (54.7 ps)
-   1 + ceil((s - 14) / 30)    steps otherwise
+   m + 1 steps                if r <= 13 units (50.8 ps)
+   m + 2 steps                otherwise
 
-This meets "slew term plus one fine step" whenever s mod 30 units is at most 14
-units. The track slew of 2,000 at a 125 us cycle gives s = 7.95 units, so the
-period difference is at most one step. With four updates per period
+The rule therefore meets "slew term plus one fine step" whenever r is at most
+13 units. The track slew of 2,000 at a 125 us cycle gives s = 7.95 units, so
+the period difference is at most one step. With four updates per period
 (s = 31.8 units) it is two steps. The acquire slew of 161,000 at 125 us gives
-s = 640 units and 22 steps. For a slew term just below a whole step (15 to 29
-units) the bound is one step more than the slew term plus one step.
+s = 640 units and 22 steps. At a 125 us cycle with one update per period a
+slew limit of 1 adds 0.003974 units, so limits up to 3,271 meet the target,
+and so do those from 7,550 to 10,821, and in general every limit whose term
+modulo 30 units is at most 13 units.
 
-The script ``dv/sync_place_check.py`` checks this rule exhaustively. It tracks
+No placement rule that puts each edge at floor or floor + 1 meets the target
+for every slew term. For s = 21 units the ideal edges can be chosen one at a
+time, each from the choices made so far, so that by the tenth edge every
+sequence of choices has moved a period by two steps. On a lattice of 1/8 unit
+a longer sequence does the same for s = 20.125 units, and so for every s from
+there up to 30 units. This holds even for a rule that knows every earlier
+ideal edge exactly, and such a rule can meet the target up to s = 20 units.
+The rule above keeps only the last error and reaches 13 units. A compare that
+hits in the last possible clock (g = 0) leaves it only the step up, and
+without that case it would reach 14 units.
+
+The script ``dv/sync_place_check.py`` checks the rule exhaustively. It tracks
 the phase of the ideal edge within the fine step on a lattice of 1/8 of
-2^-8 ns, the period modulo one step and the two previous choices, visits every
-state reachable from activation under every period change within the slew
-term, and checks the error bound, the period bound above and the slew term
-plus one step. It models the grid as uniform, so the prediction error above is
-not in it.
+2^-8 ns, the period modulo one step and the two previous choices, and visits
+every state reachable from activation under every period change within the
+slew term. Where the phase lies within 0.24 units below a grid point, which
+the trim clamp allows for g = 0, it also follows the forced step up. It checks
+the one-step error and the bound above for the largest slew term of each of
+the first three bands of m (r = 13 units and r just below 30 units), since
+every later band has the same constraints as the third. It then solves the
+placement as a game for r = 20 and r = 21 units on a lattice of 1 unit, which
+shows that a rule exists for the first and none for the second, and prints
+the choice of ideal edges that defeats every rule. The finer lattice is
+solved by the same script with ``--game 20.125 --game-sub 8``. It models the
+grid as uniform, so the prediction error above is not in it.
+
+With ``FINE_EN`` = 0 each edge lies on a clock edge, at or up to one clock
+after its target. Consecutive SYNC0 periods then differ by a whole number of
+clocks, less than s plus two clocks (3.75 ns). Two clocks can occur with any
+slew term above zero, when an edge lands on its target between two edges that
+land almost a clock late.
 
 Steps
 ~~~~~
