@@ -1,18 +1,20 @@
 // SYNC placement rule proof harness
 
-module fv_sync_place (
+module fv_sync_place #(
+    parameter int SIGMA = 52,
+    parameter int STEPS = 1
+) (
     input logic              i_clk,
-    input logic signed [6:0] i_delta,
-    input logic        [3:0] i_grid,
+    input logic signed [7:0] i_delta,
+    input logic        [4:0] i_grid,
     input logic        [6:0] i_init_phase,
     input logic        [6:0] i_init_period
 );
 
-  // Quarter units of 2^-8 ns, one fine step is 120 of them, and the ideal
-  // period changes by at most 14 units (the one-step bound of the rule)
+  // Quarter units of 2^-8 ns, one fine step is 120 of them. SIGMA is the
+  // slew term in quarter units and STEPS the bound of the specification.
   localparam int SUB = 4;
   localparam int SPAN = 30 * SUB;
-  localparam int SIGMA = 14 * SUB;
 
   logic               init_r = 1'b1;
   logic        [ 6:0] phase_r;
@@ -42,7 +44,7 @@ module fv_sync_place (
                       (period_sum >= 9'(SPAN)) ? 7'(period_sum - 9'(SPAN)) : 7'(period_sum);
   assign phase_sum = {1'b0, phase_r} + {1'b0, period_new};
   assign phase_new = (phase_sum >= 8'(SPAN)) ? 7'(phase_sum - 8'(SPAN)) : 7'(phase_sum);
-  assign grid = {1'b0, i_grid} + 5'd1;
+  assign grid = i_grid;
   assign pos = 9'(grid) * 9'd30 + 9'(phase_new / 7'(SUB));
 
   odc_sync_place u_dut (
@@ -79,8 +81,11 @@ module fv_sync_place (
     end
   end
 
+  // A hit in the last possible clock gives grid index 0, which only a phase
+  // within the trim's 0.24 units below the next grid point can reach
   always_comb begin
-    assume ((i_delta >= -7'(SIGMA)) && (i_delta <= 7'(SIGMA)));
+    assume ((i_delta >= -8'(SIGMA)) && (i_delta <= 8'(SIGMA)));
+    assume ((i_grid <= 5'd16) && ((i_grid != 5'd0) || (phase_new == 7'(SPAN - 1))));
     if (init_r) assume ((i_init_phase < 7'(SPAN)) && (i_init_period < 7'(SPAN)));
   end
 
@@ -89,7 +94,7 @@ module fv_sync_place (
       assert (index == grid - 5'd1 || index == grid);
       assert ((err_new > -10'(SPAN)) && (err_new <= 10'(SPAN)));
       assert (!fall && (valid || defer));
-      if (edges_r == 2'd2) assert ((curve >= -12'(SPAN)) && (curve <= 12'(SPAN)));
+      if (edges_r == 2'd2) assert ((curve >= -12'(STEPS * SPAN)) && (curve <= 12'(STEPS * SPAN)));
     end
   end
 

@@ -3,6 +3,7 @@ coarse
 fine
 reach
 place
+place_wide
 recheck
 recheck_fine
 recheck_reach
@@ -15,6 +16,7 @@ fine: depth 20
 reach: mode cover
 reach: depth 20
 place: mode prove
+place_wide: mode prove
 recheck: mode prove
 recheck: depth 4
 recheck_fine: mode prove
@@ -27,6 +29,7 @@ coarse: smtbmc bitwuzla
 fine: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 place: abc pdr
+place_wide: abc pdr
 recheck: smtbmc bitwuzla
 recheck_fine: smtbmc bitwuzla
 recheck_reach: smtbmc bitwuzla
@@ -39,7 +42,9 @@ coarse: prep -top fv_sync_chan
 fine: prep -top fv_sync_chan
 reach: prep -top fv_sync_chan
 place: read_slang -DSYNTHESIS odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
+place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
+place_wide: prep -top fv_sync_place
 recheck: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
 recheck_fine: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
 recheck_reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
