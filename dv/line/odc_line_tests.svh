@@ -319,9 +319,10 @@ endfunction
 // Period bound of the specification in fine steps for a slew term
 function automatic int line_spec_steps(real term_ps);
   real units;
+  int  whole;
   units = term_ps / 1000.0 * 256.0;
-  if (units <= 14.0) return 1;
-  return 1 + int'($ceil((units - 14.0) / 30.0));
+  whole = int'($floor(units / 30.0));
+  return whole + ((units - 30.0 * real'(whole) <= 13.0) ? 1 : 2);
 endfunction
 
 // Check the SYNC0 jitter of both followers against the specification's bound
@@ -349,6 +350,29 @@ function automatic void line_check_jitter(real t_from, real t_to, int updates_pe
     if (updates_per_period == 1)
       chk.check(change_ps <= target_ps, $sformatf("node %0d: SYNC0 period change %.3f ps within the target %.3f ps",
                                                   n, change_ps, target_ps));
+  end
+endfunction
+
+// Check the SYNC0 period change of both followers without fine codes, which
+// the specification bounds below the slew term plus two clocks
+function automatic void line_check_clock_jitter(real t_from, real t_to, int updates_per_period,
+                                                int min_periods);
+  real term_ps;
+  real bound_ps;
+  term_ps  = line_slew_term_ps(slew_track, updates_per_period);
+  bound_ps = term_ps + 2.0 * TICK_NS * 1000.0;
+  for (int n = 1; n < NODES; n++) begin
+    int  periods;
+    real change_ps;
+    line_jitter_of(n, t_from, t_to, periods, change_ps);
+    chk.note($sformatf("node %0d: %0d SYNC0 periods of %0d ns, largest change %.3f ps (slew term %.3f ps, specification bound below %.3f ps)",
+                       n, periods, sync_period_ns, change_ps, term_ps, bound_ps));
+    chk.check(periods >= min_periods, $sformatf("node %0d: %0d SYNC0 periods measured, at least %0d", n,
+                                                periods, min_periods));
+    // Allow 1 ps for two clocks of an oscillator up to 100 ppm off nominal
+    chk.check(change_ps < bound_ps + 1.0,
+              $sformatf("node %0d: SYNC0 period change %.3f ps below the specification's %.3f ps", n,
+                        change_ps, bound_ps));
   end
 endfunction
 
@@ -425,7 +449,7 @@ task automatic line_accuracy();
     chk.check(stats_peak[n] < 1.5, $sformatf("node %0d: error peak %.4f ns under 1.5 ns", n, stats_peak[n]));
   end
   if (FINE_EN) line_check_jitter(t_from, $realtime, 4, 490);
-  else chk.note("fine codes not built: the specification states no SYNC0 period bound");
+  else line_check_clock_jitter(t_from, $realtime, 4, 490);
   line_run_model();
 endtask
 
