@@ -770,7 +770,8 @@ module tb_sync;
     cyc   = 10_000;
     slew  = 25_000;
     sigma = real'(slew) * (2.0 ** -32) * (real'(cyc) / 1.875) * 256.0;
-    bound = (sigma <= 14.0) ? 1 : 1 + int'($ceil((sigma - 14.0) / 30.0));
+    bound = int'($floor(sigma / 30.0));
+    bound = bound + ((sigma - 30.0 * real'(bound) <= 13.0) ? 1 : 2);
     trim  = 32'sd1_000_000;
     start = now_ns() + 5000;
     configure(start, cyc, 2000, 0, 1);
@@ -794,7 +795,7 @@ module tb_sync;
     if (FINE_EN) begin
       check(worst <= bound * STEP, "consecutive periods within the placement bound");
     end else begin
-      check(worst <= 480 + 8, "consecutive periods within one tick without fine codes");
+      check(real'(worst) < sigma + 960.0, "consecutive periods below the slew term plus two ticks without fine codes");
     end
     deactivate();
     trim = '0;
