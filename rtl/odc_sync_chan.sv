@@ -524,6 +524,8 @@ module odc_sync_chan
 `ifndef SYNTHESIS
   logic            sva_after_step_r;
   logic [NS_W-1:0] sva_since_target;
+  logic [     1:0] sva_rises_r;
+  logic            sva_sync_prev_r;
 
   // Track a step until a check that was requested after it
   always_ff @(posedge i_clk) begin
@@ -537,6 +539,21 @@ module odc_sync_chan
   end
 
   assign sva_since_target = i_time.ns - target_r;
+
+  // Count output rises since the rise compare was last armed
+  always_ff @(posedge i_clk) begin
+    sva_sync_prev_r <= sync_r;
+    if (!i_rst_n) begin
+      sva_rises_r <= '0;
+    end else if ((tgt_r != TGT_ARMED) && (tgt_nxt == TGT_ARMED)) begin
+      sva_rises_r <= '0;
+    end else if (sync_r && !sva_sync_prev_r && (sva_rises_r != 2'd3)) begin
+      sva_rises_r <= sva_rises_r + 2'd1;
+    end
+  end
+
+  one_pulse_per_arming :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_rises_r <= 2'd1);
 
   no_stale_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> !sva_after_step_r);
