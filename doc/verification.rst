@@ -131,14 +131,22 @@ exhaustive check of the SYNC placement rule.
      - Unbounded (k-induction at 48)
    * - SYNC ``coarse`` and ``fine``
      - No edge in the clock of a step, no stale compare after an unconstrained
-       step, at most one pulse per target, exact rise without fine codes
-     - Bounded, 20, one channel with a 16 ns guard
+       step, at most one output rise for each arming of the rise compare, a
+       rise compare only while armed, the exact rise clock without fine codes
+       and the hit position with them
+     - Bounded, 20, one channel with a 16 ns guard (see below)
    * - SYNC ``reach``
      - A pulse, a step during a pulse and a rise after a step are reachable
      - Cover, 20
    * - SYNC ``place``
-     - The bound on consecutive placed periods
-     - Unbounded, on a reduced phase grid
+     - Every placed edge within one fine step of its ideal time, and
+       consecutive placed periods within one step for slew terms up to
+       13 units of 2^-8 ns, with the forced step up of a hit in the last
+       clock, on the RTL of ``odc_sync_place``
+     - Unbounded (PDR), phase lattice of 1/4 unit
+   * - SYNC ``place_wide``
+     - The same within two steps for slew terms up to 29.75 units
+     - Unbounded (PDR), phase lattice of 1/4 unit
    * - SYNC ``recheck`` and ``recheck_fine``
      - A target beyond the window stays at least 261,976 ns ahead until its
        re-check, with any start time, steps, loads, stops and trims, and
@@ -158,6 +166,42 @@ exhaustive check of the SYNC placement rule.
        a negative trim from a lone positive difference and a discarded update
        are reachable
      - Cover, 20
+
+Every property of the SYNC channel proofs is also a concurrent assertion at
+the end of ``odc_sync_chan``, so every test that runs the SYNC generator
+checks it in the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property of ``coarse`` and ``fine``
+     - Concurrent assertion
+   * - No edge and code 0 in the clock after a step
+     - ``no_edge_in_step_clock``
+   * - No stale compare after a step
+     - ``no_stale_rise``
+   * - At most one output rise for each arming of the rise compare
+     - ``one_pulse_per_arming``
+   * - A rise compare hits only while armed
+     - ``one_rise_per_target``
+   * - Without fine codes, the rise in the first clock at or past the target
+     - ``rise_at_first_edge_past_target``
+   * - With fine codes, the hit 479 to 959 units ahead of the target
+     - ``rise_hit_one_tick_ahead``
+   * - An armed target inside the compare window
+     - ``armed_inside_window``
+
+``coarse`` and ``fine`` are bounded at 20 clocks, and the bound does not
+cover a whole SYNC cycle. From reset, the harness loads a target, the
+stand-in sequencer answers within five clocks, and a target must be at least
+the 16 ns guard ahead, so the output rises at clock 12 at the earliest
+(``reach`` finds that pulse). The next rise of the same run comes at least
+one cycle of 24 ns, or 13 clocks, later, beyond depth 20. The proofs
+therefore cover every step, stop and acknowledge around the first pulse, and
+a second pulse only where a step or a new load brings it closer. A run of
+``coarse`` at depth 40 was stopped after 26 minutes, when it had checked the
+first 26 clocks without a failure. Later cycles rest on the concurrent
+assertions above, run by the ``sync_*`` tests and the three-node line tests.
 
 Mutants
 -------
