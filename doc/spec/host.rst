@@ -250,6 +250,8 @@ host interface keeps one snapshot only.
   another register or none.
 * A low-word read of another 64-bit register replaces the snapshot, so an
   interleaved read of two 64-bit registers can tear the first one.
+* Reads of 32-bit registers, writes and datagram accesses leave the snapshot
+  as it is.
 * A second high-word read after the first returns the current high word.
 * A host write to the register between the two reads leaves the snapshot as it
   was, so the high-word read returns the value from before the write.
@@ -392,9 +394,14 @@ Interrupts
 Every interrupt source pulses an event for one clock. The event sets its bit in
 ``IRQ_STATUS`` at the end of that clock, and the bit stays set until the host
 writes a one to it. When an event and a clear of the same bit meet in one clock,
-the bit stays set. ``o_irq`` is a register that holds the OR of
-``IRQ_STATUS`` and ``IRQ_ENABLE``. It rises two clocks after the event clock,
-and it is low in the clock after a transfer that clears the last enabled bit.
+the bit stays set. ``o_irq`` is a register that is high when at least one bit
+is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. For an enabled bit it rises
+two clocks after the event clock. A host write of ``IRQ_STATUS`` or
+``IRQ_ENABLE`` that is on the register path in clock c changes the bits at the
+end of clock c, and ``o_irq`` follows in clock c + 2, the clock after the
+transfer completes. A clear of the last enabled bit therefore takes ``o_irq``
+low in that clock, and so does a write that disables it, while enabling a bit
+that is already set raises ``o_irq`` there.
 
 .. list-table::
    :header-rows: 1
@@ -462,18 +469,21 @@ after reset completes normally, in three clocks.
 
 A transfer that is still in its access phase when reset is asserted is not
 completed during reset. The host port takes it up again in the first clock after
-reset, as if that clock were its setup phase, and completes it two clocks later.
-A write of such a transfer lands after reset. The same holds for a transfer
-whose setup phase falls in a clock of reset, the first and the last one
-included: it completes at the edge that ends the second clock after reset.
+reset, as if that clock were its setup phase, and completes it at the edge that
+ends the third clock after reset, as it would complete a transfer set up in the
+first clock after reset. A write of such a transfer lands after reset. The same
+holds for a transfer whose setup phase falls in a clock of reset, the first and
+the last one included.
 
 Register map
 ~~~~~~~~~~~~
 
 Every register of the block, with its owner. Access is RW (read and write), RO
-(read only), WO (write only, reads zero) or W1C (write one to clear). The fields
-are in the owner's section. An address that is not in this table returns an
-error.
+(read only), WO (write only, reads zero) or W1C (write one to clear). Two
+entries such as "RO, W1C" give the read and the write behaviour, and "write
+arms" or "write clears" means that a write of any byte acts, whatever its data.
+The fields are in the owner's section. An address that is not in this table
+returns an error.
 
 .. list-table::
    :header-rows: 1
