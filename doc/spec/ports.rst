@@ -72,7 +72,10 @@ When a measurement starts, ``RX_STATUS`` bits DONE, INVALID, VALID and
 LOOP_RANGE are cleared, and ``RX_ARM`` bit ARMED is set. A port-0 value that is
 already converted is written at once. Each port k is converted as soon as its
 capture and the port-0 value are both present, through ``JOB_PORTk`` with
-``b = t0[39:0]`` and ``c = FWDk``. The registers receive:
+``b = t0[39:0]`` and ``c = FWDk``. The job reads ``FWDk`` in its grant clock,
+so a write of ``FWDk`` that is on the register path in clock w is used by jobs
+granted from clock w + 1 on. Write ``FWDk`` while no measurement runs. The
+registers receive:
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +108,15 @@ A measurement is complete when ``RX0`` is written and every built port k of 1 to
 the next accepted port-0 start of frame. A port that never sees the frame come
 back therefore completes at the next port-0 start of frame, and its VALID bit
 stays clear with its registers unchanged. At completion, ARMED falls, DONE is
-set and ``o_irq_rx_done`` is high for one clock. The pulse comes at most two
-clocks after the last register write or the closing port-0 start of frame.
+set and the ``IRQ_RX_DONE`` event pulses for one clock, all in the same clock:
+
+* the clock after the last register write of the measurement, when that write
+  is a conversion result at the end of clock r (completion in clock r + 1),
+* the clock after the closing port-0 start of frame in clock s (completion in
+  clock s + 1),
+* two clocks after the arm with ``NUM_PORTS`` = 1, when a datagram arm in
+  clock a finds port 0 already converted and writes ``RX0`` at the end of
+  clock a (completion in clock a + 2).
 
 Steps during a measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -144,8 +154,8 @@ datagram arm that is ignored leaves it pending. A host arm that is pending when 
 port-0 start of frame arrives while conversions of the previous measurement
 still run stays pending until the next port-0 start of frame.
 
-If a measurement completes in the clock in which the next one starts,
-``o_irq_rx_done`` still pulses, and DONE, INVALID, VALID and LOOP_RANGE describe
+If a measurement completes in the clock in which the next one starts, the
+``IRQ_RX_DONE`` event still pulses, and DONE, INVALID, VALID and LOOP_RANGE describe
 the new measurement.
 
 Registers
@@ -165,7 +175,7 @@ and 0x13C are not mapped.
      - Fields
    * - 0x100
      - ``RX_ARM``
-     - W arms, RO
+     - RO, write arms
      - 0
      - Write: any byte arms. Read: [0] ARMED, a measurement is running,
        [1] PENDING, a host arm waits for the next port-0 start of frame
