@@ -126,7 +126,7 @@ its inputs are ignored, so one testbench drives every build.
    * - ``o_irq``
      - out
      - 1
-     - Level interrupt, registered
+     - Level interrupt, active high, registered
    * - ``i_sof_valid``
      - in
      - 4

@@ -9,16 +9,27 @@
        register
      - `Host interface`_, subsections Register path and Datagram commits and
        host writes
+   * - Host reads or writes of two 64-bit registers interleaved on the one
+       snapshot and the one staging register, and a unit update of a register
+       in the clock of a host read of it
+     - `Host interface`_, subsections 64-bit registers and Requests that meet
+   * - A host write and a datagram arm of ``RX_ARM`` in neighbouring clocks
+     - `Host interface`_, subsection Datagram commits and host writes
    * - A host load or step against an offset step, in one clock or in
        neighbouring clocks
      - `Time base`_, subsection Colliding requests
    * - Every sequencer source requesting in one clock
      - `Arithmetic sequencer`_, subsection Scheduling
    * - A start of frame against the conversion of its own slot, an arm
-       against a capture or a conversion in progress, and a further datagram
-       arm of an armed frame against a pending host arm
+       against a capture or a conversion in progress, a further datagram arm
+       of an armed frame against a pending host arm, a write of ``FWDk``
+       during a measurement, and a measurement that completes in the clock in
+       which the next one starts
      - `Port receive latches`_, subsections Arming and Busy slots and lost
        arms
+   * - A status event and a write of one to the same bit of ``RX_STATUS`` in
+       one clock, or a measurement start in that clock
+     - `Port receive latches`_, subsection Registers
    * - A step against an open frame or a receive-time measurement
      - `Time-datagram engine`_, subsection Offset and delay, and
        `Port receive latches`_, subsection Steps during a
