@@ -80,8 +80,10 @@
  * LOAD and STEP are write-only commands that act on the high-word write.
  * TRIM is the applied trim, signed, in 2^-32 ns per clock.
  * DELAY, TIME_DIFF, LOOPk and FWDk hold {ns[23:0], frac[7:0]} in 2^-8 ns,
- * TIME_DIFF and LOOPk signed.
+ * TIME_DIFF and LOOPk signed. Out of range they saturate to these values.
  */
+#define ODC_DIFF_SAT_NEG         0x80000000u
+#define ODC_DIFF_SAT_POS         0x7FFFFFFFu
 
 /* ID */
 #define ODC_ID_PORTS_SHIFT       0u
@@ -143,6 +145,7 @@
 #define ODC_RX_INVALID           0x00000002u
 #define ODC_RX_OVERRUN           0x00000004u
 #define ODC_RX_ARM_LOST          0x00000008u
+#define ODC_RX_STICKY_MASK       0x0000000Fu
 #define ODC_RX_VALID_SHIFT       8u
 #define ODC_RX_VALID_MASK        0x00000F00u
 #define ODC_RX_VALID(port)       (1u << (8u + (port)))
@@ -218,6 +221,7 @@
 #define ODC_SYNC_LATE1           0x00000800u
 #define ODC_SYNC_OVERRUN0        0x00001000u
 #define ODC_SYNC_OVERRUN1        0x00002000u
+#define ODC_SYNC_STICKY_MASK     0x00003F00u
 
 /* SYNC0_WIDTH and SYNC1_DIV */
 #define ODC_SYNC0_WIDTH_MASK     0x0003FFFFu
@@ -243,5 +247,18 @@
 /* LATCH_FRAC, one 8-bit fraction per slot */
 #define ODC_LATCH_FRAC_SHIFT(slot) (8u * (slot))
 #define ODC_LATCH_FRAC_MASK      0xFFu
+
+/* Reset values other than zero */
+#define ODC_TRIM_CLAMP_RESET       4026531u
+#define ODC_SLEW_ACQ_RESET         161000u
+#define ODC_SLEW_TRACK_RESET       8000u
+#define ODC_LOCK_THRESH_RESET      512u
+#define ODC_UNLOCK_THRESH_RESET    25600u
+#define ODC_LOCK_COUNT_RESET       16u
+#define ODC_REF_TIMEOUT_RESET      0x00100000u
+#define ODC_FREERUN_INTERVAL_RESET 16667u
+#define ODC_PHASE_ALARM_RESET      0xFFFFFFFFu
+#define ODC_FREQ_ALARM_RESET       4026531u
+#define ODC_SYNC1_DIV_RESET        1u
 
 #endif /* ODC_REGS_H */
