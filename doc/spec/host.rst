@@ -116,7 +116,8 @@ hold a host transfer off for as long as they last.
 
 ``i_pprot`` is ignored, so every protection level reaches every register.
 ``i_paddr[1:0]`` are ignored and the access goes to the 32-bit word at
-``i_paddr[11:2]``. On a write, ``i_pstrb`` selects the bytes that are written.
+``i_paddr[11:2]``. On a write, ``i_pstrb`` selects the bytes that are written,
+and on a read it is ignored.
 A write with every strobe low is still passed to the owning unit, which writes
 no byte. A write-only command register (``LOAD``, ``STEP``) takes an unwritten
 byte as zero.
@@ -482,8 +483,12 @@ Every register of the block, with its owner. Access is RW (read and write), RO
 (read only), WO (write only, reads zero) or W1C (write one to clear). Two
 entries such as "RO, W1C" give the read and the write behaviour, and "write
 arms" or "write clears" means that a write of any byte acts, whatever its data.
-The fields are in the owner's section. An address that is not in this table
-returns an error.
+A read changes no register. A host read changes only the snapshot and the
+stored fraction of the host interface (`64-bit registers`_), and a datagram
+read only the snapshot of the datagram engine (section `Time-datagram
+engine`_). The fields
+are in the owner's section. An address that is not in this table returns an
+error.
 
 .. list-table::
    :header-rows: 1
