@@ -23,6 +23,9 @@ package odc_pkg;
   localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
   localparam int TRIM_CLAMP_MAX = 4_026_531;
 
+  // Phase and fine codes
+  localparam int CODE_W = 4;
+
   // Phase-code conversion, in 2^-8 ns
   localparam int TICK_TS = 480;
   localparam int FINE_STEP_TS = 30;
