@@ -6,30 +6,29 @@ module odc_latch
     parameter int NUM_LATCH = 2,
     parameter bit FINE_EN   = 1'b1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic      [      MAX_LATCH-1:0]      i_latch,
-    input  logic      [      MAX_LATCH-1:0][3:0] i_latch_fine,
-    input  systime_t                             i_time,
-    input  logic                                 i_step,
-    input  reg_req_t                             i_reg_req,
-    output reg_rsp_t                             o_reg_rsp,
-    output logic      [NUM_LATCH_SLOTS-1:0]      o_seq_req,
-    input  logic      [NUM_LATCH_SLOTS-1:0]      i_seq_gnt,
-    output seq_opnd_t [NUM_LATCH_SLOTS-1:0]      o_seq_opnd,
-    input  seq_res_t                             i_seq_res,
-    output logic                                 o_irq_latch0,
-    output logic                                 o_irq_latch1,
-    output logic                                 o_irq_latch_overrun
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic      [      MAX_LATCH-1:0]             i_latch,
+    input  logic      [      MAX_LATCH-1:0][CODE_W-1:0] i_latch_fine,
+    input  systime_t                                    i_time,
+    input  logic                                        i_step,
+    input  reg_req_t                                    i_reg_req,
+    output reg_rsp_t                                    o_reg_rsp,
+    output logic      [NUM_LATCH_SLOTS-1:0]             o_seq_req,
+    input  logic      [NUM_LATCH_SLOTS-1:0]             i_seq_gnt,
+    output seq_opnd_t [NUM_LATCH_SLOTS-1:0]             o_seq_opnd,
+    input  seq_res_t                                    i_seq_res,
+    output logic                                        o_irq_latch0,
+    output logic                                        o_irq_latch1,
+    output logic                                        o_irq_latch_overrun
 );
 
   localparam int SLOTS = NUM_LATCH_SLOTS;
   localparam int BUILT_SLOTS = 2 * NUM_LATCH;
-  localparam int CODE_W = 4;
   localparam int WORD_W = 32;
 
   // Code taken for every edge when the converters are not built
-  localparam logic [CODE_W-1:0] MID_CODE = 4'd8;
+  localparam logic [CODE_W-1:0] MID_CODE = CODE_W'(8);
 
   // Register groups of 8 bytes
   localparam logic [11:3] GRP_CTRL = REG_LATCH_CTRL[11:3];
@@ -39,8 +38,12 @@ module odc_latch
   localparam logic [11:3] GRP_FALL1 = REG_LATCH1_FALL_LO[11:3];
   localparam logic [11:3] GRP_FRAC = REG_LATCH_FRAC[11:3];
 
-  // LATCH_CTRL and LATCH_STATUS fields
+  // LATCH_CTRL and LATCH_STATUS fields, and the group bytes that write them
+  localparam int CTRL_CONT = 0;
   localparam int CTRL_ARM = 8;
+  localparam int BYTE_CONT = 0;
+  localparam int BYTE_ARM = 1;
+  localparam int BYTE_STATUS = 4;
   localparam int ST_NEW = 0;
   localparam int ST_OVERRUN = 4;
   localparam int ST_ARMED = 8;
@@ -67,7 +70,7 @@ module odc_latch
   logic [   WORD_W-1:0]           status_wdata;
   assign group = i_reg_req.addr[11:3];
   assign ctrl_write = i_reg_req.wr && (group == GRP_CTRL);
-  assign status_write = ctrl_write && i_reg_req.wstrb[4];
+  assign status_write = ctrl_write && i_reg_req.wstrb[BYTE_STATUS];
   assign status_wdata = i_reg_req.wdata[2*WORD_W-1:WORD_W];
 
   // Build the inputs
@@ -85,7 +88,7 @@ module odc_latch
         end else begin
           level_r   <= i_latch[n];
           irq_new_r <= landed[2*n] || landed[2*n+1];
-          if (ctrl_write && i_reg_req.wstrb[0]) cont_r <= i_reg_req.wdata[n];
+          if (ctrl_write && i_reg_req.wstrb[BYTE_CONT]) cont_r <= i_reg_req.wdata[CTRL_CONT+n];
         end
       end
 
@@ -127,7 +130,7 @@ module odc_latch
       assign edge_now = (i_latch[IN] != level[IN]) && (i_latch[IN] == RISING);
       assign land = i_seq_res.valid && i_seq_res.last
           && (i_seq_res.job == job_e'(int'(JOB_LATCH0) + s));
-      assign arm_write = ctrl_write && i_reg_req.wstrb[1] && i_reg_req.wdata[CTRL_ARM+IN];
+      assign arm_write = ctrl_write && i_reg_req.wstrb[BYTE_ARM] && i_reg_req.wdata[CTRL_ARM+IN];
       assign busy = req_r || (conv_r && !land);
       assign take = edge_now && (cont[IN] || armed_r);
       assign capture = take && !busy;
@@ -236,14 +239,14 @@ module odc_latch
   logic [WORD_W-1:0] status_word;
   logic [WORD_W-1:0] frac_word;
   always_comb begin
-    ctrl_word                      = '0;
-    ctrl_word[MAX_LATCH-1:0]       = cont;
-    status_word                    = '0;
-    status_word[ST_NEW+:SLOTS]     = fresh;
-    status_word[ST_OVERRUN+:SLOTS] = overrun;
-    status_word[ST_ARMED+:SLOTS]   = armed;
-    status_word[ST_STEPPED+:SLOTS] = stepped;
-    for (int s = 0; s < SLOTS; s++) frac_word[8*s+:8] = stamp[s][TS_FRAC_W-1:0];
+    ctrl_word                       = '0;
+    ctrl_word[CTRL_CONT+:MAX_LATCH] = cont;
+    status_word                     = '0;
+    status_word[ST_NEW+:SLOTS]      = fresh;
+    status_word[ST_OVERRUN+:SLOTS]  = overrun;
+    status_word[ST_ARMED+:SLOTS]    = armed;
+    status_word[ST_STEPPED+:SLOTS]  = stepped;
+    for (int s = 0; s < SLOTS; s++) frac_word[TS_FRAC_W*s+:TS_FRAC_W] = stamp[s][TS_FRAC_W-1:0];
   end
 
   always_comb begin
@@ -306,7 +309,7 @@ module odc_latch
   a_gnt_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seq_gnt & ~requested) == '0);
 
-  // Only a taken edge sets OVERRUN
+  // An overrun event comes with its OVERRUN bit
   a_overrun_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_latch_overrun |-> |overrun);
 
