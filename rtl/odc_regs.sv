@@ -163,11 +163,11 @@ module odc_regs
     apb_req.wdata = apb_high ? {pwdata_written, apb_commit ? stage_data_r : {WORD_W{1'b0}}}
         : {{WORD_W{1'b0}}, pwdata_written};
     if (!apb_high) begin
-      apb_req.wstrb = {4'b0, i_pstrb};
+      apb_req.wstrb = {{STRB_W{1'b0}}, i_pstrb};
     end else if (apb_commit) begin
       apb_req.wstrb = {i_pstrb, stage_strb_r};
     end else begin
-      apb_req.wstrb = {i_pstrb, 4'b0};
+      apb_req.wstrb = {i_pstrb, {STRB_W{1'b0}}};
     end
     apb_req.dg = 1'b0;
   end
