@@ -154,7 +154,7 @@ module odc_port_latch
   assign start_dg_sof = sof0_take && dg_arm && !busy_after;
   assign start_dg_now = dg_arm && !sof0_take && !meas_current && !busy_after &&
                         (local0_ready || frame_busy_r);
-  assign dg_lost = dg_arm && !sof0_take && !meas_current && busy_after;
+  assign dg_lost = dg_arm && !meas_current && busy_after;
   assign start_at_sof = start_host || start_dg_sof;
   assign start_any = start_at_sof || start_dg_now;
   assign commit0_arm = start_dg_now && local0_ready;

@@ -147,7 +147,8 @@ OVERRUN:
   grant. That port then has no capture for the new frame.
 
 A datagram arm while a measurement of an earlier frame is still converting is
-ignored and sets the sticky bit ARM_LOST. A datagram arm before the first port-0
+ignored and sets the sticky bit ARM_LOST. This includes an arm in the clock of
+an accepted port-0 start of frame, which would otherwise arm the new frame. A datagram arm before the first port-0
 start of frame after reset has no frame and is ignored without a status bit. A
 datagram arm that starts a measurement cancels a pending host arm, and a
 datagram arm that is ignored leaves it pending. A host arm that is pending when a
