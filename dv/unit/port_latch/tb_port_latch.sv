@@ -564,6 +564,31 @@ module tb_port_latch
       reg_read(REG_RX_STATUS, data, hit);
       check(data[3] == 1'b1, "ARM_LOST after an arm during the previous conversion");
       check(data[0] == 1'b1 && data[9] == 1'b1, "the earlier measurement completes with port 1");
+
+      // Same again with the arm in the clock of the next port-0 start of frame
+      $display("test: datagram arm lost in the clock of a start of frame");
+      reg_write(REG_RX_STATUS, 32'hF, 1'b0);
+      set_returns(299, 100000, 100000);
+      fork
+        run_frame(300, 1, 60);
+        begin
+          repeat (298) @(negedge i_clk);
+          grant_hold = 1;
+        end
+      join
+      set_returns(100000, 100000, 100000);
+      fork
+        run_frame(300, 1, 0);
+        begin
+          repeat (30) @(negedge i_clk);
+          grant_hold = 0;
+        end
+      join
+      reg_read(REG_RX_STATUS, data, hit);
+      check(data[3] == 1'b1, "ARM_LOST after an arm at the start of frame during the conversion");
+      check(data[0] == 1'b1 && data[9] == 1'b1, "the earlier measurement completes with port 1");
+      reg_read(REG_RX_ARM, data, hit);
+      check(data[1:0] == 2'b00, "no measurement started by the lost arm");
     end
     $asserton(0, dut.a_sof0_spacing);
 `endif
