@@ -18,17 +18,17 @@ is in the same domain. There are no other clocks, no clock gates and no RAMs.
 ``i_rst_n`` is synchronous and active low. Every unit resets together, because
 there is only one reset. While ``i_rst_n`` is low the block does the following:
 
-* ``o_pready`` is low, so no APB transfer completes.
+* ``o_pready``, ``o_pslverr`` and ``o_irq`` are low in every clock of reset,
+  the first one included, so no APB transfer completes.
 * Start-of-frame, datagram byte and LATCH inputs are ignored.
 * ``o_sync0``, ``o_sync1``, their fine codes and ``o_dg_rvalid`` are low
   from the first edge that samples ``i_rst_n`` low. They are registers, so in
   the clock before that edge, the first clock of reset, they still show normal
   operation (for example the read byte of a strobe sampled four edges before).
-* ``o_irq`` is low in every clock of reset, the first one included.
 
 In the first clock after ``i_rst_n`` returns high, every input is taken as
-usual. An APB setup phase in that clock completes normally. The datagram engine
-ignores byte strobes until the next port-0 start of frame.
+usual. The unit sections say how each unit starts again (for the host port,
+section `Host interface`_, subsection Reset).
 
 Time of a clock edge
 ~~~~~~~~~~~~~~~~~~~~

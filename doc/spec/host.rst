@@ -462,11 +462,11 @@ that is not built never sets its bit.
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low, ``o_pready``, ``o_pslverr`` and ``o_irq`` are held low
-in every clock, the first clock of reset included, so no transfer completes
-during reset. The control and interrupt registers clear, and the staging and
-the snapshot are emptied. A transfer whose setup phase falls in the first clock
-after reset completes normally, in three clocks.
+No transfer completes during reset, because ``o_pready`` is low in every clock
+of reset (section `Clock, reset and time`_). The control and interrupt
+registers clear, and the staging and the snapshot are emptied. A transfer whose
+setup phase falls in the first clock after reset completes normally, in three
+clocks.
 
 A transfer that is still in its access phase when reset is asserted is not
 completed during reset. The host port takes it up again in the first clock after
