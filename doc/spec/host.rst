@@ -12,11 +12,11 @@ APB transfers
 
 Every transfer has a setup phase of one clock and an access phase of two clocks
 when no datagram access competes for the path in its setup clock, so
-``o_pready`` is low for one clock of the access phase (one wait state). The access is placed on the register path at the
-end of the setup clock. The addressed unit answers in the next clock, and the
-read data and the error flag are registered from that answer. The table shows a
-read or write with the setup phase in clock 0. The transfer completes at the
-rising edge that ends clock 2.
+``o_pready`` is low for one clock of the access phase (one wait state). The
+access is placed on the register path at the end of the setup clock. The
+addressed unit answers in the next clock, and the read data and the error flag
+are registered from that answer. The table shows a read or write with the setup
+phase in clock 0. The transfer completes at the rising edge that ends clock 2.
 
 .. list-table::
    :header-rows: 1
@@ -262,9 +262,9 @@ host interface keeps one snapshot only.
 
 Read ``SYSTIME_LO``, then ``SYSTIME_HI`` and ``SYSTIME_FRAC`` in either order,
 to get all 96 bits of one clock. That clock is the one in which the
-``SYSTIME_LO`` read is on the register path, the first clock of its access
-phase when no datagram access delays it. The same low-then-high order gives a consistent
-value for every other 64-bit register.
+``SYSTIME_LO`` read is on the register path, the first clock of its access phase
+when no datagram access delays it. The same low-then-high order gives a
+consistent value for every other 64-bit register.
 
 Writing. A host write of the low word is not passed on. It is staged with its
 byte strobes and tagged with the register, and the transfer completes without

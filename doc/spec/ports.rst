@@ -45,8 +45,8 @@ Arming
 ~~~~~~
 
 You arm a measurement by writing ``RX_ARM``. The data are ignored and any
-written byte of the register arms. Both ends of every loop difference always come
-from one frame.
+written byte of the register arms. Both ends of every loop difference always
+come from one frame.
 
 * A datagram write arms the current frame, the one opened by the last accepted
   port-0 start of frame. Port 0 takes that frame's time and each port k takes
@@ -154,16 +154,17 @@ and its VALID bit stays clear as if the frame never came back.
 
 A datagram arm while a measurement of an earlier frame is still converting is
 ignored and sets the sticky bit ARM_LOST. This includes an arm in the clock of
-an accepted port-0 start of frame, which would otherwise arm the new frame. A datagram arm before the first port-0
-start of frame after reset has no frame and is ignored without a status bit. A
-datagram arm that starts a measurement cancels a pending host arm, and a
-datagram arm that is ignored leaves it pending. A host arm that is pending when a
-port-0 start of frame arrives while conversions of the previous measurement
-still run stays pending until the next port-0 start of frame.
+an accepted port-0 start of frame, which would otherwise arm the new frame. A
+datagram arm before the first port-0 start of frame after reset has no frame and
+is ignored without a status bit. A datagram arm that starts a measurement
+cancels a pending host arm, and a datagram arm that is ignored leaves it
+pending. A host arm that is pending when a port-0 start of frame arrives while
+conversions of the previous measurement still run stays pending until the next
+port-0 start of frame.
 
 If a measurement completes in the clock in which the next one starts, the
-``IRQ_RX_DONE`` event still pulses, and DONE, INVALID, VALID and LOOP_RANGE describe
-the new measurement.
+``IRQ_RX_DONE`` event still pulses, and DONE, INVALID, VALID and LOOP_RANGE
+describe the new measurement.
 
 Registers
 ~~~~~~~~~
