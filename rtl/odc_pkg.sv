@@ -17,7 +17,6 @@ package odc_pkg;
 
   // Timestamp: ns with an 8-bit fraction of 2^-8 ns
   typedef logic [TS_W-1:0] ts_t;
-  typedef logic [TS32_W-1:0] ts32_t;
 
   // Tick increment and trim
   localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
