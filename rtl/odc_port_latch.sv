@@ -314,7 +314,11 @@ module odc_port_latch
       logic              res_local;
       assign sof = i_sof_valid[k] && win_r && !sof0_take;
       assign capture = sof && !req_r;
-      assign raise = meas_r && need_r && held_r && t0_ok && !req_r && !conv_r;
+
+      // A port-0 start of frame in the clock of the port-0 result closes the slot, so a
+      // held capture raises its job in that clock instead of waiting one more for t0.
+      assign raise = meas_r && need_r && held_r && (t0_ok || (sof0_take && commit0_res)) &&
+                     !req_r && !conv_r;
       assign res_port = i_seq_res.valid && i_seq_res.job == job_e'(PORT_JOB + k);
       assign res_local = res_port && i_seq_res.last;
 

@@ -147,10 +147,9 @@ OVERRUN:
   grant. That port then has no capture for the new frame.
 
 A port-0 start of frame that is accepted in the clock of the previous frame's
-last ``JOB_FRAME`` result, which also breaks the spacing, closes the ports of a
-running measurement of that frame. With loop differences built, a port whose
-capture still waits for the port-0 value then drops it without a status bit,
-and its VALID bit stays clear as if the frame never came back.
+last ``JOB_FRAME`` result, which also breaks the spacing, closes only the ports
+of a running measurement that have no capture. A port that holds its capture
+converts it as usual.
 
 A datagram arm while a measurement of an earlier frame is still converting is
 ignored and sets the sticky bit ARM_LOST. This includes an arm in the clock of
