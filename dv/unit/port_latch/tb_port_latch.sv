@@ -590,6 +590,38 @@ module tb_port_latch
       reg_read(REG_RX_ARM, data, hit);
       check(data[1:0] == 2'b00, "no measurement started by the lost arm");
     end
+
+    // Port-0 start of frame in the clock of the previous frame's last result
+    if (NUM_PORTS > 1) begin
+      $display("test: port-0 start of frame at the last frame result, port capture waiting");
+      reg_write(REG_RX_STATUS, 32'hF, 1'b0);
+      reg_write(REG_RX_ARM, 32'h1, 1'b0);
+      cur = '{default: '0};
+      cur.offset = offset;
+      grant_hold = 1;
+      @(negedge i_clk);
+      sof_valid[0] = 1'b1;
+      sof_phase[0] = 4'($urandom_range(0, 15));
+      cur.raw0 = {sys_time.ns, sys_time.frac[31:24]};
+      cur.code0 = sof_phase[0];
+      @(negedge i_clk);
+      sof_valid = '0;
+      sof_valid[1] = 1'b1;
+      sof_phase[1] = 4'($urandom_range(0, 15));
+      cur.rawk[1] = {sys_time.ns[31:0], sys_time.frac[31:24]};
+      cur.codek[1] = sof_phase[1];
+      cur.got[1] = 1'b1;
+      @(negedge i_clk);
+      sof_valid = '0;
+      grant_hold = 0;
+      while (!(seq_res.valid && seq_res.job == JOB_FRAME && seq_res.last)) @(negedge i_clk);
+      sof_valid[0] = 1'b1;
+      @(negedge i_clk);
+      sof_valid = '0;
+      repeat (60) @(negedge i_clk);
+      check_meas(cur, "sof0-at-last-result");
+      repeat (100) @(negedge i_clk);
+    end
     $asserton(0, dut.a_sof0_spacing);
 `endif
 
