@@ -17,11 +17,13 @@ package odc_pkg;
 
   // Timestamp: ns with an 8-bit fraction of 2^-8 ns
   typedef logic [TS_W-1:0] ts_t;
-  typedef logic [TS32_W-1:0] ts32_t;
 
   // Tick increment and trim
   localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
   localparam int TRIM_CLAMP_MAX = 4_026_531;
+
+  // Phase and fine codes
+  localparam int CODE_W = 4;
 
   // Phase-code conversion, in 2^-8 ns
   localparam int TICK_TS = 480;

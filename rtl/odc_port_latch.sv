@@ -154,7 +154,7 @@ module odc_port_latch
   assign start_dg_sof = sof0_take && dg_arm && !busy_after;
   assign start_dg_now = dg_arm && !sof0_take && !meas_current && !busy_after &&
                         (local0_ready || frame_busy_r);
-  assign dg_lost = dg_arm && !sof0_take && !meas_current && busy_after;
+  assign dg_lost = dg_arm && !meas_current && busy_after;
   assign start_at_sof = start_host || start_dg_sof;
   assign start_any = start_at_sof || start_dg_now;
   assign commit0_arm = start_dg_now && local0_ready;
@@ -314,7 +314,11 @@ module odc_port_latch
       logic              res_local;
       assign sof = i_sof_valid[k] && win_r && !sof0_take;
       assign capture = sof && !req_r;
-      assign raise = meas_r && need_r && held_r && t0_ok && !req_r && !conv_r;
+
+      // A port-0 start of frame in the clock of the port-0 result closes the slot, so a
+      // held capture raises its job in that clock instead of waiting one more for t0.
+      assign raise = meas_r && need_r && held_r && (t0_ok || (sof0_take && commit0_res)) &&
+                     !req_r && !conv_r;
       assign res_port = i_seq_res.valid && i_seq_res.job == job_e'(PORT_JOB + k);
       assign res_local = res_port && i_seq_res.last;
 

@@ -45,8 +45,8 @@ Arming
 ~~~~~~
 
 You arm a measurement by writing ``RX_ARM``. The data are ignored and any
-written byte of the register arms. Both ends of every loop difference always come
-from one frame.
+written byte of the register arms. Both ends of every loop difference always
+come from one frame.
 
 * A datagram write arms the current frame, the one opened by the last accepted
   port-0 start of frame. Port 0 takes that frame's time and each port k takes
@@ -72,7 +72,10 @@ When a measurement starts, ``RX_STATUS`` bits DONE, INVALID, VALID and
 LOOP_RANGE are cleared, and ``RX_ARM`` bit ARMED is set. A port-0 value that is
 already converted is written at once. Each port k is converted as soon as its
 capture and the port-0 value are both present, through ``JOB_PORTk`` with
-``b = t0[39:0]`` and ``c = FWDk``. The registers receive:
+``b = t0[39:0]`` and ``c = FWDk``. The job reads ``FWDk`` in its grant clock,
+so a write of ``FWDk`` that is on the register path in clock w is used by jobs
+granted from clock w + 1 on. Write ``FWDk`` while no measurement runs. The
+registers receive:
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +108,15 @@ A measurement is complete when ``RX0`` is written and every built port k of 1 to
 the next accepted port-0 start of frame. A port that never sees the frame come
 back therefore completes at the next port-0 start of frame, and its VALID bit
 stays clear with its registers unchanged. At completion, ARMED falls, DONE is
-set and ``o_irq_rx_done`` is high for one clock. The pulse comes at most two
-clocks after the last register write or the closing port-0 start of frame.
+set and the ``IRQ_RX_DONE`` event pulses for one clock, all in the same clock:
+
+* the clock after the last register write of the measurement, when that write
+  is a conversion result at the end of clock r (completion in clock r + 1),
+* the clock after the closing port-0 start of frame in clock s (completion in
+  clock s + 1),
+* two clocks after the arm with ``NUM_PORTS`` = 1, when a datagram arm in
+  clock a finds port 0 already converted and writes ``RX0`` at the end of
+  clock a (completion in clock a + 2).
 
 Steps during a measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,17 +146,24 @@ OVERRUN:
   slot still holds the previous frame's capture waiting for its conversion
   grant. That port then has no capture for the new frame.
 
-A datagram arm while a measurement of an earlier frame is still converting is
-ignored and sets the sticky bit ARM_LOST. A datagram arm before the first port-0
-start of frame after reset has no frame and is ignored without a status bit. A
-datagram arm that starts a measurement cancels a pending host arm, and a
-datagram arm that is ignored leaves it pending. A host arm that is pending when a
-port-0 start of frame arrives while conversions of the previous measurement
-still run stays pending until the next port-0 start of frame.
+A port-0 start of frame that is accepted in the clock of the previous frame's
+last ``JOB_FRAME`` result, which also breaks the spacing, closes only the ports
+of a running measurement that have no capture. A port that holds its capture
+converts it as usual.
 
-If a measurement completes in the clock in which the next one starts,
-``o_irq_rx_done`` still pulses, and DONE, INVALID, VALID and LOOP_RANGE describe
-the new measurement.
+A datagram arm while a measurement of an earlier frame is still converting is
+ignored and sets the sticky bit ARM_LOST. This includes an arm in the clock of
+an accepted port-0 start of frame, which would otherwise arm the new frame. A
+datagram arm before the first port-0 start of frame after reset has no frame and
+is ignored without a status bit. A datagram arm that starts a measurement
+cancels a pending host arm, and a datagram arm that is ignored leaves it
+pending. A host arm that is pending when a port-0 start of frame arrives while
+conversions of the previous measurement still run stays pending until the next
+port-0 start of frame.
+
+If a measurement completes in the clock in which the next one starts, the
+``IRQ_RX_DONE`` event still pulses, and DONE, INVALID, VALID and LOOP_RANGE
+describe the new measurement.
 
 Registers
 ~~~~~~~~~
@@ -165,7 +182,7 @@ and 0x13C are not mapped.
      - Fields
    * - 0x100
      - ``RX_ARM``
-     - W arms, RO
+     - RO, write arms
      - 0
      - Write: any byte arms. Read: [0] ARMED, a measurement is running,
        [1] PENDING, a host arm waits for the next port-0 start of frame
