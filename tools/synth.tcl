@@ -1,12 +1,13 @@
 # Otley-DC synthesis at the ASAP7 slow corner
 #
-# Words: build name, file list, constraints, output folder, and "flat" or "units".
+# Words: build name, file list, constraints, output folder, and "flat", "units" or "layout".
 # The flat run gives the figures that count. The units run keeps each unit as a module of its own to count
-# cells per unit, which adds buffers at the kept borders and stops optimisation across them.
+# cells per unit, which adds buffers at the kept borders and stops optimisation across them. The layout run
+# is the flat run that also writes the inner stages for the equivalence check of the routed netlist.
 
 lassign $argv build file_list sdc_file out_dir mode
-if {$mode ni {flat units}} {
-  puts "usage: synth.tcl BUILD FILE_LIST SDC OUT_DIR flat|units"
+if {$mode ni {flat units layout}} {
+  puts "usage: synth.tcl BUILD FILE_LIST SDC OUT_DIR flat|units|layout"
   exit 1
 }
 
@@ -67,7 +68,11 @@ link_design odc_top
 read_sdc $sdc_file
 
 # Build and report
-synthesize -effort high
+if {$mode eq "layout"} {
+  synthesize -effort high -stages $out_dir/stages
+} else {
+  synthesize -effort high
+}
 puts "synthesis of the $build build ($mode)"
 report_results
 report_results > $out_dir/results_$mode.txt
