@@ -1,0 +1,20 @@
+# Otley-DC layout constraints (ASAP7 library units: ps)
+
+# Clock, 533.33 MHz
+set clock_period 1875
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Data inputs and outputs, with separate minimum and maximum delays
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
+set_input_delay -clock clk -max 400 $data_inputs
+set_input_delay -clock clk -min 50 $data_inputs
+set_output_delay -clock clk -max 400 [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
+
+# Reset like a data input
+# The reset comes from a register on clk, and the placer buffers its net like
+# any other, so it is timed into the registers and to o_pready, o_pslverr and
+# o_irq with the delays of the data pins.
+set_input_delay -clock clk -max 400 [get_ports i_rst_n]
+set_input_delay -clock clk -min 50 [get_ports i_rst_n]
