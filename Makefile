@@ -6,7 +6,7 @@ BUILD_DIR ?= build
 BUILDS := default minimal $(patsubst rtl/odc_%.f,%,$(wildcard rtl/odc_no_*.f))
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint test elab formal mutants synth clean
+.PHONY: all ci lint test elab formal mutants synth pnr gls clean
 
 all: ci
 
@@ -44,6 +44,31 @@ synth-%:
 	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* flat > $(BUILD_DIR)/synth/$*/flat.log 2>&1
 	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(BUILD_DIR)/synth/$* units > $(BUILD_DIR)/synth/$*/units.log 2>&1
 	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/$*
+
+# Layout, equivalence and gate-level simulation of both builds (release only, not in CI)
+PNR_DIR = $(BUILD_DIR)/pnr
+GLS_TESTS = host_reset_values host_random_dg
+
+.NOTPARALLEL: pnr
+pnr: pnr-default pnr-minimal gls
+
+layout-synth-%: check-pnr-tools
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@echo "== synthesis of $* for the layout"
+	$(SYNTH) $* rtl/odc_$*.f syn/odc.sdc $(PNR_DIR)/$*/synth layout > $(PNR_DIR)/$*/synth/layout.log 2>&1
+	@grep -E '^(cells|registers|worst slack)' $(PNR_DIR)/$*/synth/results_layout.txt
+
+pnr-%: layout-synth-%
+	@echo "== layout of $*"
+	$(PNR_FLOW) $* $(PNR_DIR)/$*/synth/odc_top_$*_layout.v $(PNR_DIR)/$* syn/config.mk syn/odc_signoff.tcl
+	$(PNR_CHECK) $* $(PNR_DIR)/$*
+	@echo "== equivalence of the routed $* netlist"
+	$(EQUIV) $* rtl/odc_$*.f $(PNR_DIR)/$*/flow/results/asap7/odc_$*/base/6_final.v $(PNR_DIR)/$*/synth/stages \
+	  $(PNR_DIR)/$*/equiv
+
+gls: layout-synth-default
+	@echo "== gate-level simulation of the synthesized default netlist"
+	$(GLS) $(PNR_DIR)/default/synth/odc_top_default_layout.v $(BUILD_DIR)/gls $(GLS_TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)
