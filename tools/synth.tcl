@@ -2,7 +2,7 @@
 #
 # Words: build name, file list, constraints, output folder, and "flat", "units" or "layout".
 # The flat run gives the figures that count. The units run keeps each unit as a module of its own to count
-# cells per unit, which adds buffers at the kept borders and stops optimisation across them. The layout run
+# cells per unit, which stops optimisation across the kept borders. The layout run
 # is the flat run that also writes the inner stages for the equivalence check of the routed netlist.
 
 lassign $argv build file_list sdc_file out_dir mode
@@ -61,8 +61,10 @@ foreach file $files {
     lappend units ${module}*
   }
 }
+# Count units without the buffers that a kept border puts on constant and pass-through outputs
 if {$mode eq "units"} {
   set_keep_hierarchy -ports {*}$units
+  set_port_buffer -none
 }
 link_design odc_top
 read_sdc $sdc_file
