@@ -26,6 +26,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Count the gaps in the constraints: unclocked registers, ports without delays, untimed endpoints and loops
+# Run this after the timing reports, so that the file holds no warnings of reading the libraries.
+set gaps_file $::env(REPORTS_DIR)/odc_constraint_gaps.txt
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints -loops > $gaps_file
+set handle [open $gaps_file r]
+set gaps [llength [regexp -all -inline -line {^.*\S.*$} [read $handle]]]
+close $handle
+puts $out "constraint_gaps $gaps"
+
 # Count logic cells, registers and placed area
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
