@@ -21,7 +21,7 @@ if [ ! -s "$figures" ]; then
 else
   awk -v corners="WC BC" '
     /^slack_(setup|hold) [A-Z]+ -?[0-9.]+ / { slack[$1 " " $2] = $3; next }
-    /^(cells|registers|nets|unrouted) [0-9]+$/ { count[$1] = $2; next }
+    /^(cells|registers|nets|unrouted|constraint_gaps) [0-9]+$/ { count[$1] = $2; next }
     /^utilization [0-9.]+$/ { count[$1] = $2; next }
     { print "FAIL: unparsed sign-off line: " $0; bad = 1 }
     END {
@@ -34,12 +34,13 @@ else
           else printf "%-18s %10.2f ps\n", key, slack[key]
         }
       }
-      split("cells registers utilization nets unrouted", names, " ")
-      for (i = 1; i <= 5; i++) {
+      split("cells registers utilization nets unrouted constraint_gaps", names, " ")
+      for (i = 1; i <= 6; i++) {
         if (!(names[i] in count)) { print "FAIL: missing " names[i]; bad = 1 }
         else printf "%-18s %10s\n", names[i], count[names[i]]
       }
       if (count["unrouted"] != 0) { print "FAIL: " count["unrouted"] " nets without wires"; bad = 1 }
+      if (count["constraint_gaps"] != 0) { print "FAIL: constraint gaps, listed in odc_constraint_gaps.txt"; bad = 1 }
       exit bad
     }' "$figures" || status=1
 fi
