@@ -60,10 +60,12 @@ JOB
 
 # Prove the netlist equal to the reference
 echo "equivalence of the routed $build netlist, log in $out/eqcheck.log"
+start=$(date +%s)
 set +e
 (cd "$out" && eqcheck --config job.yaml > eqcheck.log 2>&1)
 code=$?
 set -e
+echo "equivalence_seconds $(($(date +%s) - start))"
 grep -o 'Verdict: .*' "$out/eqcheck.log" | cut -c1-120 || true
 if [ $code -ne 0 ]; then
   echo "equivalence of $build fails (exit $code)"
