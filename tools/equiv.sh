@@ -27,7 +27,7 @@ gatesyn ref --top odc_top -f "$file_list" -o "$out/in/ref.v" --findings "$out/in
   || { tail -n 20 "$out/ref.log"; exit 1; }
 
 # Stop on findings that the job below does not cover
-# An x of the reference comes from a case without a default, and is written as don't-care.
+# An x of the reference stays free, so the netlist must agree whatever value it takes.
 if grep -vE '^(wire|file|module|memory|x) ' "$out/in/ref.found"; then
   echo "reference findings that the job does not cover"
   exit 1
@@ -49,7 +49,7 @@ verilog_design1_top: 'odc_top'
 verilog_design2_top: 'odc_top'
 liberty_files: [$(IFS=,; echo "${libs[*]}")]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 hints: ['in/stages']
