@@ -6,13 +6,13 @@ module tb_gls;
   import odc_tb_pkg::*;
   import odc_model_pkg::*;
 
-  // The netlist is the default build
-  localparam int NUM_PORTS = 4;
-  localparam bit SYNC1_EN = 1'b1;
-  localparam int NUM_LATCH = 2;
-  localparam bit FINE_EN = 1'b1;
-  localparam bit HOLDOVER_EN = 1'b1;
-  localparam bit LOOP_DIFF_EN = 1'b1;
+  // Build of the netlist, for the expected values only
+  parameter int NUM_PORTS = 4;
+  parameter bit SYNC1_EN = 1'b1;
+  parameter int NUM_LATCH = 2;
+  parameter bit FINE_EN = 1'b1;
+  parameter bit HOLDOVER_EN = 1'b1;
+  parameter bit LOOP_DIFF_EN = 1'b1;
 
   localparam int unsigned WATCHDOG = 200_000;
 
@@ -111,7 +111,9 @@ module tb_gls;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
     chk.test_name = test_name;
     chk.quiet_after = 50;
-    $display("tb_gls: gate-level test %s on the default build, from unknown state", test_name);
+    $display(
+        "tb_gls: gate-level test %s from unknown state, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d",
+        test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
 
     run_host_test(test_name, found);
     if (!found) $fatal(1, "unknown host test %s", test_name);
