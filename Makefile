@@ -49,7 +49,7 @@ synth-%:
 PNR_DIR = $(BUILD_DIR)/pnr
 GLS_TESTS = host_reset_values host_random_dg
 
-.NOTPARALLEL: pnr
+.NOTPARALLEL: pnr gls
 pnr: pnr-default pnr-minimal gls
 
 layout-synth-%: check-pnr-tools
@@ -66,9 +66,11 @@ pnr-%: layout-synth-%
 	$(EQUIV) $* rtl/odc_$*.f $(PNR_DIR)/$*/flow/results/asap7/odc_$*/base/6_final.v $(PNR_DIR)/$*/synth/stages \
 	  $(PNR_DIR)/$*/equiv
 
-gls: layout-synth-default
-	@echo "== gate-level simulation of the synthesized default netlist"
-	$(GLS) $(PNR_DIR)/default/synth/odc_top_default_layout.v $(BUILD_DIR)/gls $(GLS_TESTS)
+gls: gls-default gls-minimal
+
+gls-%: layout-synth-%
+	@echo "== gate-level simulation of the synthesized $* netlist"
+	$(GLS) $* $(PNR_DIR)/$*/synth/odc_top_$*_layout.v $(BUILD_DIR)/gls/$* $(GLS_TESTS)
 
 clean:
 	rm -rf $(BUILD_DIR)
