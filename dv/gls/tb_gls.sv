@@ -57,28 +57,37 @@ module tb_gls;
       .i_latch_fine  (tb_if.latch_fine)
   );
 
-  odc_checker     chk;
-  odc_clock_reset clk_rst;
-  odc_apb_driver  apb;
-  odc_time_model  tmodel;
+  odc_checker             chk;
+  odc_clock_reset         clk_rst;
+  odc_apb_driver          apb;
+  odc_time_model          tmodel;
 
-  logic           rst_n_prev;
-  bit             reset_seen;
-  longint unsigned known_checked;
+  logic                   rst_n_prev;
+  bit                     reset_seen;
+  longint unsigned        known_checked;
 
-  // Control outputs known from the second reset edge on
-  // The first edge that samples reset low still shows the state the netlist
-  // powered up in, which is unknown by design of this test.
+  // Control outputs under check
+  logic            [12:0] control_outputs;
+  assign control_outputs = {
+    tb_if.pready,
+    tb_if.pslverr,
+    tb_if.irq,
+    tb_if.sync0,
+    tb_if.sync1,
+    tb_if.sync0_fine,
+    tb_if.sync1_fine,
+    tb_if.dg_rvalid
+  };
+
+  // Check the control outputs known from the second reset edge on
+  // Outputs before that edge still show the state the netlist powered up in.
   always @(posedge clk) begin
     if (tb_if.rst_n === 1'b0 && rst_n_prev === 1'b0) reset_seen = 1'b1;
     if (chk != null && reset_seen) begin
       known_checked++;
-      if ($isunknown({tb_if.pready, tb_if.pslverr, tb_if.irq, tb_if.sync0, tb_if.sync1,
-                      tb_if.sync0_fine, tb_if.sync1_fine, tb_if.dg_rvalid}))
+      if ($isunknown(control_outputs))
         chk.check(1'b0, $sformatf(
-                  "control output unknown at edge %0d (pready %b pslverr %b irq %b sync %b%b fine %h %h dg_rvalid %b)",
-                  tb_if.cycle + 1, tb_if.pready, tb_if.pslverr, tb_if.irq, tb_if.sync0, tb_if.sync1,
-                  tb_if.sync0_fine, tb_if.sync1_fine, tb_if.dg_rvalid));
+                  "control outputs unknown at edge %0d: %b", tb_if.cycle + 1, control_outputs));
     end
     rst_n_prev <= tb_if.rst_n;
   end
@@ -109,7 +118,7 @@ module tb_gls;
     tb_if.rst_n = 1'b0;
 
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
-    chk.test_name = test_name;
+    chk.test_name   = test_name;
     chk.quiet_after = 50;
     $display(
         "tb_gls: gate-level test %s from unknown state, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d",
