@@ -288,10 +288,12 @@ task automatic servo_dg_reads(string what);
   foreach (strobe[k]) begin
     logic [63:0] group_data;
     longint unsigned path;
+    int first;
     clk_rst.before_edge(strobe[k] + DG_RD_LATENCY);
 
     // The first byte of a group reads it on the path two clocks after its strobe
-    path = strobe[k-int'(addr[k][2:0])] + 2;
+    first = k - int'(addr[k][2:0]);
+    path = strobe[first] + 2;
     group_data = svmodel.peek_group(addr[k][11:3], path);
     if (addr[k] >= REG_FREQ_ALARM + 12'h4) group_data[63:32] = '0;
     chk.check_eq($sformatf("%s datagram read of 0x%03h", what, addr[k]), tb_if.dg_rdata,
