@@ -72,14 +72,19 @@ class odc_time_model;
   endfunction
 
   function void apply_landings(longint unsigned x);
+    logic [95:0] landed;
     while (pending.size() != 0 && pending[0].land_edge <= x) begin
       landing_t next;
       next = pending.pop_front();
+
+      // Take nominal() into a variable first, because Verilator 5.052 drops
+      // ref_time from it when its result is assigned to ref_time in the case
+      landed = nominal(next.land_edge);
       case (next.kind)
         LAND_LOAD: ref_time = {next.value, 32'h0};
-        LAND_STEP: ref_time = nominal(next.land_edge) + {next.value, 32'h0};
+        LAND_STEP: ref_time = landed + {next.value, 32'h0};
         default: begin
-          ref_time = nominal(next.land_edge);
+          ref_time = landed;
           trim = int'(next.value);
         end
       endcase
