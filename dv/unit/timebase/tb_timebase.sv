@@ -281,9 +281,11 @@ module tb_timebase;
     endcase
   endfunction
 
+  // Assign the trim as the tasks do, because Verilator refuses blocking and
+  // nonblocking assignments to one variable
   always @(negedge clk) begin
     if (random_trim && ($urandom_range(0, 15) == 0)) begin
-      trim <= random_trim_value();
+      trim = random_trim_value();
     end
   end
 
