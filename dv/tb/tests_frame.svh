@@ -2072,6 +2072,10 @@ task automatic frame_errors();
   end
   $asserton(0, dut.u_port_latch);
 
+  // Switch the spacing assertions off again, because Verilator applies
+  // $asserton to every assertion whatever scope it is given
+  frame_spacing_asserts_off();
+
   // ARM_LOST: a datagram arm one clock after the start of frame, while the
   // previous measurement still converts the ports that returned just before it
   if (NUM_PORTS > 1) begin
