@@ -1,0 +1,242 @@
+// Otley-DC cover points
+
+module odc_cover
+  import odc_pkg::*;
+(
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic                 [      NUM_IRQ-1:0] i_irq_event,
+    input ctrl_t                                    i_ctrl,
+    input logic                                     i_dg_valid,
+    input logic                 [             11:0] i_dg_addr,
+    input logic                                     i_dg_read,
+    input logic                                     i_dg_write,
+    input logic                 [              7:0] i_dg_err_set,
+    input logic                 [MAX_PORTS-1:1]     i_port_local,
+    input logic                 [       TS_W-1:0]   i_port_value,
+    input logic                 [     TS32_W-1:0]   i_port_t0,
+    input logic                 [              1:0] i_sync_mode,
+    input logic                 [             15:0] i_sync_div,
+    input logic                                     i_sync0_pulse,
+    input logic                                     i_sync1_pulse,
+    input logic                                     i_sync_start_late,
+    input logic                 [NUM_LATCH_SLOTS-1:0] i_latch_landed,
+    input logic                 [    MAX_LATCH-1:0] i_latch_cont,
+    input logic                 [              1:0] i_monitor_state,
+    input logic                                     i_tdiff_valid,
+    input logic                 [             31:0] i_tdiff,
+    input logic                                     i_servo_commit,
+    input logic                                     i_servo_move,
+    input logic                 [              1:0] i_servo_windup_new,
+    input logic                                     i_servo_slewed,
+    input logic                                     i_servo_integrate,
+    input logic                                     i_servo_hold
+);
+
+  // Monitor states as SERVO_STATUS reads them
+  localparam logic [1:0] FREE_RUN = 2'd0;
+  localparam logic [1:0] ACQUIRE = 2'd1;
+  localparam logic [1:0] TRACK = 2'd2;
+  localparam logic [1:0] HOLDOVER = 2'd3;
+
+  // SYNC modes of SYNC_CTRL
+  localparam logic [1:0] MODE_CYCLIC = 2'd0;
+  localparam logic [1:0] MODE_SINGLE = 2'd1;
+  localparam logic [1:0] MODE_ACK = 2'd2;
+
+  // Servo windup flags
+  localparam logic [1:0] WIND_HIGH = 2'b01;
+  localparam logic [1:0] WIND_LOW = 2'b10;
+
+  // A returning reference counts as a step when its first difference is at
+  // least 500 ns, and a loss counts as long after 500 cycles of 31.25 us
+  localparam logic [31:0] RETURN_STEP_TS = 32'(500 * 256);
+  localparam longint unsigned LONG_HOLDOVER_CLOCKS = 64'd8_333_334;
+
+  // Count clocks in holdover and keep the last applied difference
+  longint unsigned holdover_clocks;
+  logic      [31:0] tdiff_abs;
+  logic             long_return;
+  logic      [ 1:0] state_prev;
+
+  always_ff @(posedge i_clk) begin
+    state_prev <= i_monitor_state;
+    if (!i_rst_n || i_monitor_state != HOLDOVER) holdover_clocks <= 0;
+    else holdover_clocks <= holdover_clocks + 1;
+    if (i_tdiff_valid) tdiff_abs <= i_tdiff[31] ? -i_tdiff : i_tdiff;
+  end
+
+  assign long_return = (state_prev == HOLDOVER) && (i_monitor_state == ACQUIRE)
+      && (holdover_clocks >= LONG_HOLDOVER_CLOCKS) && (tdiff_abs >= RETURN_STEP_TS);
+
+  // Any downstream port converted below port 0 in the low 32 bits
+  logic port_wrap;
+  always_comb begin
+    port_wrap = 1'b0;
+    for (int k = 1; k < MAX_PORTS; k++) begin
+      if (i_port_local[k] && (i_port_value[TS32_W-1:0] < i_port_t0)) port_wrap = 1'b1;
+    end
+  end
+
+  // Reference node reading and writing system time in one strobe
+  logic ref_read_write;
+  assign ref_read_write = i_dg_valid && i_dg_read && i_dg_write && i_ctrl.reference
+      && (i_dg_addr >= REG_SYSTIME_LO) && (i_dg_addr < REG_SYSTIME_HI + 12'd4);
+
+  // SYNC modes and the past-start rule
+  covergroup cg_sync @(posedge i_clk);
+    option.per_instance = 0;
+    sync0_mode: coverpoint i_sync_mode iff (i_rst_n && i_sync0_pulse) {
+      bins cyclic = {MODE_CYCLIC};
+      bins single = {MODE_SINGLE};
+      bins ack = {MODE_ACK};
+    }
+    sync1_kind: coverpoint (i_sync_div == 16'd1) iff (i_rst_n && i_sync1_pulse) {
+      bins multiple = {1'b0};
+      bins shift = {1'b1};
+    }
+    start_late: coverpoint i_sync_start_late iff (i_rst_n) {
+      bins set = (1'b0 => 1'b1);
+    }
+  endgroup
+
+  // LATCH single and continuous on both edges of both inputs
+  covergroup cg_latch @(posedge i_clk);
+    option.per_instance = 0;
+    input0_rise: coverpoint i_latch_cont[0] iff (i_rst_n && i_latch_landed[0]) {
+      bins single = {1'b0}; bins continuous = {1'b1};
+    }
+    input0_fall: coverpoint i_latch_cont[0] iff (i_rst_n && i_latch_landed[1]) {
+      bins single = {1'b0}; bins continuous = {1'b1};
+    }
+    input1_rise: coverpoint i_latch_cont[1] iff (i_rst_n && i_latch_landed[2]) {
+      bins single = {1'b0}; bins continuous = {1'b1};
+    }
+    input1_fall: coverpoint i_latch_cont[1] iff (i_rst_n && i_latch_landed[3]) {
+      bins single = {1'b0}; bins continuous = {1'b1};
+    }
+  endgroup
+
+  // Monitor states and transitions
+  covergroup cg_monitor @(posedge i_clk);
+    option.per_instance = 0;
+    state: coverpoint i_monitor_state iff (i_rst_n) {
+      bins free_run = {FREE_RUN};
+      bins acquire = {ACQUIRE};
+      bins track = {TRACK};
+      bins holdover = {HOLDOVER};
+    }
+    // Transition bins hold literal values, because a parameter in one stops
+    // the Verilator 5.052 build with an internal error
+    transition: coverpoint i_monitor_state iff (i_rst_n) {
+      bins free_run_to_acquire = (2'd0 => 2'd1);
+      bins acquire_to_track = (2'd1 => 2'd2);
+      bins track_to_acquire = (2'd2 => 2'd1);
+      bins acquire_to_holdover = (2'd1 => 2'd3);
+      bins track_to_holdover = (2'd2 => 2'd3);
+      bins holdover_to_acquire = (2'd3 => 2'd1);
+      bins acquire_to_free_run = (2'd1 => 2'd0);
+      bins track_to_free_run = (2'd2 => 2'd0);
+      bins holdover_to_free_run = (2'd3 => 2'd0);
+    }
+    reference_return: coverpoint long_return iff (i_rst_n) {
+      bins after_long_loss_with_step = {1'b1};
+    }
+  endgroup
+
+  // Servo limits in action
+  covergroup cg_servo @(posedge i_clk);
+    option.per_instance = 0;
+    clamp: coverpoint i_servo_windup_new iff (i_rst_n && i_servo_commit && !i_servo_move) {
+      bins high = {WIND_HIGH};
+      bins low = {WIND_LOW};
+    }
+    slew: coverpoint i_servo_slewed iff (i_rst_n && i_servo_commit) {
+      bins limited = {1'b1};
+    }
+    anti_windup: coverpoint i_servo_hold iff (i_rst_n && i_servo_integrate) {
+      bins held = {1'b1};
+    }
+  endgroup
+
+  // Datagram engine errors, one per DG_STATUS bit
+  covergroup cg_dg_status @(posedge i_clk);
+    option.per_instance = 0;
+    not_ready: coverpoint i_dg_err_set[0] iff (i_rst_n) {bins set = {1'b1};}
+    spacing: coverpoint i_dg_err_set[1] iff (i_rst_n) {bins set = {1'b1};}
+    bad_frame: coverpoint i_dg_err_set[2] iff (i_rst_n) {bins set = {1'b1};}
+    abort: coverpoint i_dg_err_set[3] iff (i_rst_n) {bins set = {1'b1};}
+    partial: coverpoint i_dg_err_set[4] iff (i_rst_n) {bins set = {1'b1};}
+    stale: coverpoint i_dg_err_set[5] iff (i_rst_n) {bins set = {1'b1};}
+    range: coverpoint i_dg_err_set[6] iff (i_rst_n) {bins set = {1'b1};}
+    ignored: coverpoint i_dg_err_set[7] iff (i_rst_n) {bins set = {1'b1};}
+  endgroup
+
+  // Corner cases of the frame
+  covergroup cg_corner @(posedge i_clk);
+    option.per_instance = 0;
+    port_wrap32: coverpoint port_wrap iff (i_rst_n) {bins wrapped = {1'b1};}
+    reference_read_write: coverpoint ref_read_write iff (i_rst_n) {bins same_strobe = {1'b1};}
+  endgroup
+
+  // Every interrupt source
+  covergroup cg_irq @(posedge i_clk);
+    option.per_instance = 0;
+    sync0: coverpoint i_irq_event[IRQ_SYNC0] iff (i_rst_n) {bins raised = {1'b1};}
+    sync1: coverpoint i_irq_event[IRQ_SYNC1] iff (i_rst_n) {bins raised = {1'b1};}
+    sync_err: coverpoint i_irq_event[IRQ_SYNC_ERR] iff (i_rst_n) {bins raised = {1'b1};}
+    sync_overrun: coverpoint i_irq_event[IRQ_SYNC_OVERRUN] iff (i_rst_n) {bins raised = {1'b1};}
+    rx_done: coverpoint i_irq_event[IRQ_RX_DONE] iff (i_rst_n) {bins raised = {1'b1};}
+    time_diff: coverpoint i_irq_event[IRQ_TIME_DIFF] iff (i_rst_n) {bins raised = {1'b1};}
+    dg_err: coverpoint i_irq_event[IRQ_DG_ERR] iff (i_rst_n) {bins raised = {1'b1};}
+    latch0: coverpoint i_irq_event[IRQ_LATCH0] iff (i_rst_n) {bins raised = {1'b1};}
+    latch1: coverpoint i_irq_event[IRQ_LATCH1] iff (i_rst_n) {bins raised = {1'b1};}
+    latch_overrun: coverpoint i_irq_event[IRQ_LATCH_OVERRUN] iff (i_rst_n) {bins raised = {1'b1};}
+    lock: coverpoint i_irq_event[IRQ_LOCK] iff (i_rst_n) {bins raised = {1'b1};}
+    phase_alarm: coverpoint i_irq_event[IRQ_PHASE_ALARM] iff (i_rst_n) {bins raised = {1'b1};}
+    freq_alarm: coverpoint i_irq_event[IRQ_FREQ_ALARM] iff (i_rst_n) {bins raised = {1'b1};}
+    ref_lost: coverpoint i_irq_event[IRQ_REF_LOST] iff (i_rst_n) {bins raised = {1'b1};}
+    step: coverpoint i_irq_event[IRQ_STEP] iff (i_rst_n) {bins raised = {1'b1};}
+  endgroup
+
+  cg_sync      sync_points = new();
+  cg_latch     latch_points = new();
+  cg_monitor   monitor_points = new();
+  cg_servo     servo_points = new();
+  cg_dg_status dg_status_points = new();
+  cg_corner    corner_points = new();
+  cg_irq       irq_points = new();
+
+endmodule
+
+// Attach the cover points to every instance of the top level
+bind odc_top odc_cover u_cover (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_irq_event       (irq_event),
+    .i_ctrl            (ctrl),
+    .i_dg_valid        (i_dg_valid),
+    .i_dg_addr         (i_dg_addr),
+    .i_dg_read         (i_dg_read),
+    .i_dg_write        (i_dg_write),
+    .i_dg_err_set      (u_dgram.err_set),
+    .i_port_local      (u_port_latch.res_local),
+    .i_port_value      (u_port_latch.res_value),
+    .i_port_t0         (u_port_latch.meas_t0_r),
+    .i_sync_mode       (u_sync.act_mode_r),
+    .i_sync_div        (u_sync.act_div_r),
+    .i_sync0_pulse     (irq_event[IRQ_SYNC0]),
+    .i_sync1_pulse     (irq_event[IRQ_SYNC1]),
+    .i_sync_start_late (u_sync.start_late_r),
+    .i_latch_landed    (u_latch.landed),
+    .i_latch_cont      (u_latch.cont),
+    .i_monitor_state   (u_monitor.state_r),
+    .i_tdiff_valid     (tdiff_valid),
+    .i_tdiff           (tdiff),
+    .i_servo_commit    (u_servo.commit),
+    .i_servo_move      (servo_cmd.move),
+    .i_servo_windup_new(u_servo.windup_new_r),
+    .i_servo_slewed    (u_servo.trim_nxt != u_servo.operand_r),
+    .i_servo_integrate (u_servo.stage_r[2] && !u_servo.flush),
+    .i_servo_hold      (u_servo.hold)
+);

@@ -1,0 +1,157 @@
+#!/usr/bin/env bash
+# Otley-DC coverage run
+#
+# Runs a subset of a test list in Verilator, one build per file list, top and
+# build, and reports line and branch coverage of the RTL and the cover points.
+# The subset and its reasons are given in the verification document.
+set -u
+list=${1:-dv/tests.list}
+build_dir=${BUILD_DIR:-build/coverage}
+jobs=${JOBS:-2}
+cxx_opt=${COVERAGE_CXX_OPT:--O1}
+line_tests=${COVERAGE_LINE_TESTS:-line_holdover_def}
+skip_units=${COVERAGE_SKIP_UNITS:-seq sync}
+skip_tests=${COVERAGE_SKIP_TESTS:-sync_jitter_def sync_jitter_min}
+
+fail() {
+  echo "coverage: $*"
+  exit 1
+}
+
+# Check the tools and inputs
+for tool in verilator verilator_coverage python3 timeout xargs; do
+  command -v "$tool" > /dev/null || fail "missing tool: $tool"
+done
+for file in "$list" dv/coverage/coverage.vlt dv/coverage/odc_cover.sv dv/coverage/odc_cover_timebase.sv \
+  dv/coverage/exclusions.txt dv/coverage/coverage_report.py; do
+  [ -f "$file" ] || fail "missing file: $file"
+done
+rm -rf "$build_dir"
+mkdir -p "$build_dir/data" "$build_dir/logs" "$build_dir/out" "$build_dir/obj"
+
+# Pick the subset
+selected="$build_dir/selected.list"
+grep -vE '^\s*(#|$)' "$list" | awk -v line_tests="$line_tests" -v skip_units="$skip_units" \
+  -v skip_tests="$skip_tests" '
+  BEGIN {
+    split(line_tests, names, " ")
+    for (i in names) wanted[names[i]] = 1
+    split(skip_units, units, " ")
+    for (i in units) skipped["dv/unit/" units[i] "/files.f"] = 1
+    split(skip_tests, tests, " ")
+    for (i in tests) dropped[tests[i]] = 1
+  }
+  $6 != "-" || ($1 in dropped) { next }
+  { for (i = 8; i <= NF; i++) if ($i ~ /^-[GD]/) next }
+  $2 == "dv/tb/files.f" { print; next }
+  $2 == "dv/line/files.f" && ($1 in wanted) { print; next }
+  $4 == "unit" && !($2 in skipped) { print }
+' > "$selected"
+[ -s "$selected" ] || fail "no test selected from $list"
+for name in $line_tests; do
+  grep -q "^$name " "$selected" || fail "line entry $name is not in $list"
+done
+echo "Selected $(wc -l < "$selected") of $(grep -cvE '^\s*(#|$)' "$list") entries of $list"
+
+# Build each file list, top and build once
+build_one() {
+  local key=$1 flist=$2 top=$3 build=$4
+  local params=""
+  if [ "$build" != unit ]; then
+    [ -f "rtl/odc_$build.f" ] || { echo "BUILD-FAIL $key: no file list for build $build"; return; }
+    params=$(grep -E '^-G' "rtl/odc_$build.f" | tr '\n' ' ')
+  fi
+  local cover=""
+  case "$flist" in
+    dv/tb/* | dv/line/*) cover="dv/coverage/odc_cover.sv dv/coverage/odc_cover_timebase.sv" ;;
+    dv/unit/timebase/*) cover=dv/coverage/odc_cover_timebase.sv ;;
+  esac
+  echo "build  $key"
+  # Module functions stay out of line: inlined, the top-level testbench grows
+  # twelve-fold and takes ten minutes to convert. They reach module variables,
+  # which is safe in procedural testbench code, so IMPURE is waived.
+  # Assertions are left out, because this Verilator evaluates $stable in a
+  # generate loop against another instance and fails correct designs.
+  if ! verilator --binary --timing --no-assert --coverage-line --coverage-user \
+    -fno-inline-funcs -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
+    --top-module "$top" $params dv/coverage/coverage.vlt -f "$flist" $cover \
+    -CFLAGS "$cxx_opt" -j 2 --Mdir "$build_dir/obj/$key" > "$build_dir/logs/build_$key.log" 2>&1; then
+    echo "BUILD-FAIL $key: see $build_dir/logs/build_$key.log"
+    return
+  fi
+  echo "built  $key"
+}
+export -f build_one
+export build_dir cxx_opt
+
+awk '{ k = $2; gsub(/[\/.]/, "_", k); print k "-" $3 "-" $4, $2, $3, $4 }' "$selected" | sort -u \
+  > "$build_dir/builds.list"
+echo "Building $(wc -l < "$build_dir/builds.list") testbench builds with $jobs jobs"
+build_start=$(date +%s)
+xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ < "$build_dir/builds.list" | tee "$build_dir/builds.txt"
+echo "Builds took $(($(date +%s) - build_start)) s"
+if grep -q '^BUILD-FAIL' "$build_dir/builds.txt"; then
+  fail "a build failed"
+fi
+
+# Run each entry against its build
+run_one() {
+  local name=$1 flist=$2 top=$3 build=$4 seed=$5 start=$6 expect=$7
+  shift 7
+  local key=${flist//[\/.]/_}-$top-$build
+  local log="$build_dir/logs/$name.log" args=() arg
+  for arg in "$@"; do
+    case "$arg" in
+      +OUTDIR=*) args+=("+OUTDIR=$build_dir/out/$name") ;;
+      *) args+=("$arg") ;;
+    esac
+  done
+  echo "start  $name"
+  timeout "${TEST_TIMEOUT:-1800}" "$build_dir/obj/$key/V$top" +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$build_dir/data/$build-$name.dat" "${args[@]}" > "$log" 2>&1
+  local rc=$?
+  local closing
+  closing=$(grep -E '^[A-Za-z_]*:? *[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  local verdict=FAIL
+  if [ $rc -eq 0 ] && [[ $closing =~ ([0-9]+)\ passed,\ 0\ failed ]] && [ "${BASH_REMATCH[1]}" -gt 0 ]; then
+    verdict=PASS
+  fi
+  [ $rc -eq 124 ] && closing="time-out"
+  printf '%-6s %-5s %-34s %s\n' "$verdict" "$expect" "$name" "${closing:-no closing line (exit $rc)}"
+}
+export -f run_one
+
+echo "Running $(wc -l < "$selected") entries with $jobs jobs"
+run_start=$(date +%s)
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$selected" | tee "$build_dir/summary.txt"
+echo "Runs took $(($(date +%s) - run_start)) s"
+must_pass=$(grep -cE '^PASS +pass ' "$build_dir/summary.txt")
+must_fail=$(grep -cE '^FAIL +pass ' "$build_dir/summary.txt")
+known_fail=$(grep -cE '^FAIL +known ' "$build_dir/summary.txt")
+echo "$must_pass passed, $must_fail failed, $known_fail known issues failing"
+
+# Merge per build and over all builds, with an lcov trace of each for viewers
+datas=()
+for build in $(awk '{ print $4 }' "$selected" | sort -u) merged; do
+  if [ "$build" = merged ]; then
+    inputs=("$build_dir"/data/*.dat)
+  else
+    inputs=("$build_dir"/data/"$build"-*.dat)
+  fi
+  [ -f "${inputs[0]}" ] || fail "no coverage data for build $build"
+  verilator_coverage --write "$build_dir/$build.dat" "${inputs[@]}" \
+    > "$build_dir/logs/merge_$build.log" 2>&1 || fail "merging the data of $build failed"
+  verilator_coverage --write-info "$build_dir/$build.info" "$build_dir/$build.dat" \
+    >> "$build_dir/logs/merge_$build.log" 2>&1 || fail "writing the trace of $build failed"
+  datas+=(--data "$build=$build_dir/$build.dat")
+done
+
+# Report against the targets
+python3 dv/coverage/coverage_report.py "${datas[@]}" --exclusions dv/coverage/exclusions.txt \
+  | tee "$build_dir/report.txt"
+report_rc=${PIPESTATUS[0]}
+echo "Coverage run took $(($(date +%s) - build_start)) s"
+
+[ "$must_fail" -eq 0 ] || fail "$must_fail coverage runs failed"
+[ "$report_rc" -eq 0 ] || fail "coverage below target or cover points missed"
+echo "coverage: pass"
