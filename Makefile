@@ -6,11 +6,11 @@ BUILD_DIR ?= build
 BUILDS := default minimal $(patsubst rtl/odc_%.f,%,$(wildcard rtl/odc_no_*.f))
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint test elab formal mutants synth clean
+.PHONY: all ci lint test coverage elab formal mutants synth clean
 
 all: ci
 
-ci: check-tools lint test elab formal mutants
+ci: check-tools lint test coverage elab formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
@@ -22,6 +22,9 @@ lint-%:
 
 test:
 	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test TEST_TIMEOUT=1800 dv/run_tests.sh dv/tests.list
+
+coverage:
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/coverage TEST_TIMEOUT=3600 dv/coverage/run_coverage.sh dv/tests.list
 
 elab: $(addprefix elab-,$(BUILDS))
 
