@@ -26,14 +26,11 @@ module odc_timebase
   logic                     host_step;
   logic                     offset_write;
   logic        [  NS_W-1:0] write_value;
+  logic        [       7:0] offset_strobe;
   logic        [  NS_W-1:0] offset_old;
+  logic        [  NS_W-1:0] subtrahend;
 
   // Staged addend
-  logic        [WORD_W-1:0] lo_host;
-  logic                     lo_host_carry;
-  logic        [WORD_W-1:0] lo_offset;
-  logic        [       1:0] lo_offset_carry;
-  logic        [WORD_W-1:0] hi_offset;
   logic        [WORD_W-1:0] addend_lo;
   logic        [       1:0] addend_lo_carry;
   logic        [WORD_W-1:0] addend_hi;
@@ -103,31 +100,27 @@ module odc_timebase
 
   // Every OFFSET write steps by the written bytes minus the bytes they replace
   assign offset_write = i_reg_req.wr & offset_group;
-  always_comb begin
-    for (int b = 0; b < NS_W / 8; b++) begin
-      offset_old[8*b+:8] = i_reg_req.wstrb[b] ? i_offset[8*b+:8] : 8'h00;
-    end
-  end
 
   assign request = host_load | host_step | offset_write;
 
-  // Form addend S = step + 1 ns, or the loaded value
-  // The path carries one access per clock, so a host request and an offset
-  // write never meet here. Both sums are formed unqualified and the decode
-  // picks one, to keep the address decode out of the carry chains. LOAD and
-  // STEP differ only in address bit 3, which is therefore the carry into the
-  // host sum. The offset sum new - old + 1 is new + ~old + 2, whose low word
-  // can carry 2 into the upper word.
-  assign {lo_host_carry, lo_host} = {1'b0, write_value[WORD_W-1:0]}
-      + {{WORD_W{1'b0}}, i_reg_req.addr[3] ~^ REG_STEP_LO[3]};
-  assign {lo_offset_carry, lo_offset} = {2'b00, write_value[WORD_W-1:0]}
-      + {2'b00, ~offset_old[WORD_W-1:0]} + 34'd2;
-  assign hi_offset = write_value[NS_W-1:WORD_W] + ~offset_old[NS_W-1:WORD_W];
+  // Form addend S = value - subtrahend + 1 ns, which is value + ~subtrahend + 2
+  // The path carries one access per clock, so the three requests never meet
+  // here and share one sum. The subtrahend is the replaced OFFSET bytes, 0 for
+  // STEP and 1 for LOAD, so that S is the loaded value. Single address bits
+  // tell the three groups apart, which keeps the full decode out of the carry
+  // chain. The low word can carry 2 into the upper word.
+  assign offset_strobe = i_reg_req.wstrb & {8{i_reg_req.addr[5] == REG_OFFSET_LO[5]}};
+  always_comb begin
+    for (int b = 0; b < NS_W / 8; b++) begin
+      offset_old[8*b+:8] = offset_strobe[b] ? i_offset[8*b+:8] : 8'h00;
+    end
+  end
 
-  // Pick the sum of the request
-  assign addend_lo = offset_group ? lo_offset : lo_host;
-  assign addend_lo_carry = offset_group ? lo_offset_carry : {1'b0, lo_host_carry};
-  assign addend_hi = offset_group ? hi_offset : write_value[NS_W-1:WORD_W];
+  assign subtrahend = offset_old | {{(NS_W - 1) {1'b0}},
+      i_reg_req.addr[5] != REG_OFFSET_LO[5] && i_reg_req.addr[3] != REG_STEP_LO[3]};
+  assign {addend_lo_carry, addend_lo} = {2'b00, write_value[WORD_W-1:0]}
+      + {2'b00, ~subtrahend[WORD_W-1:0]} + 34'd2;
+  assign addend_hi = write_value[NS_W-1:WORD_W] + ~subtrahend[NS_W-1:WORD_W];
 
   // Stage the addend
   always_ff @(posedge i_clk) begin
@@ -241,6 +234,12 @@ module odc_timebase
   assign o_step = step_r;
 
 `ifndef SYNTHESIS
+  // The subtrahend picks its group by address bits 5 and 3 alone
+  initial begin
+    assert (REG_OFFSET_LO[5] != REG_LOAD_LO[5] && REG_LOAD_LO[5] == REG_STEP_LO[5]
+            && REG_LOAD_LO[11:4] == REG_STEP_LO[11:4] && REG_LOAD_LO[3] != REG_STEP_LO[3]);
+  end
+
   logic [NS_W+FRAC_W-1:0] time_now;
   logic [NS_W+FRAC_W-1:0] time_expected_r;
   logic                   running_r;
