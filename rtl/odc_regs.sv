@@ -212,12 +212,12 @@ module odc_regs
   end
 
   // Decode the access on the path
-  assign req_group   = req_r.addr[11:3];
-  assign req_high    = req_r.addr[2];
-  assign req_reg64   = is_reg64(req_group);
+  assign req_group = req_r.addr[11:3];
+  assign req_high = req_r.addr[2];
+  assign req_reg64 = is_reg64(req_group);
   assign apb_on_path = state_r == APB_ACCESS;
-  assign apb_read    = apb_on_path & req_r.rd;
-  assign snap_match  = snap_valid_r & (snap_group_r == req_group);
+  assign apb_read = apb_on_path & req_r.rd;
+  assign snap_match = snap_valid_r & (snap_group_r == req_group);
 
   // Answer for the registers held here
   // A group read at an unmapped word still returns the group's mapped word.
