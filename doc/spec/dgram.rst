@@ -249,6 +249,15 @@ that follow each other on the path step one by one, each three clocks after
 its own write, and nothing is merged or queued. A write that leaves
 ``OFFSET`` unchanged steps by zero, so it raises no step strobe.
 
+The frame job of a port-0 start of frame sampled at edge E is requested in
+clock E + 1 and granted by clock E + 35, which its six operations need to end
+within the 42-clock bound. A ``DELAY`` write on the register path in clock E
+or earlier therefore counts for that frame's compensated time, and one in
+clock E + 35 or later does not. For a write in clocks E + 1 to E + 34 the
+outcome depends on the sequencer's schedule and is not stated. Datagram
+commits of ``DELAY`` always fall outside this window, because the spacing puts
+the frame end at least 42 clocks before the next start of frame.
+
 The new offset is in force from clock c + 1 and the new time from clock
 c + 3. A frame or port job that reads the offset in clock c + 1 or later with a
 time captured before clock c + 3 mixes the new offset with the old time, and
@@ -283,6 +292,35 @@ Interrupts
 clock in the clock after any clock in which a ``DG_STATUS`` bit is set, whether
 or not the bit was already set.
 
+A bit is set at the end of the clock of its event, so a read on the register
+path sees it from the next clock, in which ``o_irq_err`` pulses. The events
+fall in these clocks, counted as elsewhere in this section (a strobe in clock
+n, a frame end sampled at edge F):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Clock of the event
+   * - NOT_READY
+     - n + 3 for a system-time read, or F for a difference
+   * - SPACING
+     - The clock of the early byte strobe, frame end or start of frame. F for
+       a difference that finds the previous one undelivered, F + 43 for a
+       missing result
+   * - BAD_FRAME
+     - F, whatever the frame wrote
+   * - ABORT
+     - The clock of the aborting start of frame
+   * - PARTIAL
+     - F
+   * - STALE
+     - F or F + 43 (`Reference writes`_)
+   * - RANGE
+     - F + 43
+   * - IGNORED
+     - n. ``DG_IGNORED`` counts the byte at the end of the same clock
+
 Registers
 ~~~~~~~~~
 
@@ -311,15 +349,16 @@ Registers
      - Offset, signed ns
    * - 0x058
      - ``DG_STATUS``
-     - W1C
+     - RO, W1C
      - 0
-     - Sticky error bits, see the next table
+     - [7:0] sticky error bits, see the next table
    * - 0x05C
      - ``DG_IGNORED``
      - RO, write clears
      - 0
-     - [15:0] ignored datagram write bytes, saturating. A host write of any
-       byte of the register clears it
+     - [15:0] ignored datagram write bytes, saturating. A host write with at
+       least one byte strobe of the register set clears it, and one with every
+       strobe of the register low leaves it
 
 .. list-table:: DG_STATUS
    :header-rows: 1
@@ -352,8 +391,9 @@ Registers
      - IGNORED
      - A datagram write to a register it may not write was ignored
 
-A bit that is set and written with one in the same clock stays set. A write that
-clears ``DG_IGNORED`` in the clock of an ignored byte leaves it at 1.
+Bits that the tables do not list read as zero and ignore writes. A bit that is
+set and written with one in the same clock stays set. A write that clears
+``DG_IGNORED`` in the clock of an ignored byte leaves it at 1.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
