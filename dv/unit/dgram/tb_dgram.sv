@@ -238,6 +238,15 @@ module tb_dgram;
     end
   end
 
+  // Count clocks in which a host clear of DG_IGNORED meets a datagram write byte
+  int clear_meets_byte = 0;
+  always @(posedge i_clk) begin
+    if (i_rst_n && path_req.wr && !path_req.dg && path_req.addr[11:3] == REG_DG_IGNORED[11:3]
+        && |path_req.wstrb[7:4] && dg_valid && dg_write) begin
+      clear_meets_byte++;
+    end
+  end
+
   // Read monitor with the fixed latency
   logic   [7:0] exp_data[$];
   longint       exp_due [$];
@@ -570,6 +579,33 @@ module tb_dgram;
     host_write(REG_DG_STATUS, 64'h80, 8'h01);
     host_read(REG_DG_STATUS, data);
     check(data[7:0] == 8'h00, "DG_STATUS clears by writing one");
+
+    // A clear of DG_IGNORED on the path in the clock of an ignored byte leaves 1,
+    // and a write with every strobe of the register low leaves the count
+    $display("test: DG_IGNORED clear against an ignored byte");
+    start_frame();
+    idle(45);
+    byte_slot(REG_TIME_DIFF, 1'b0, 1'b1, 8'h01, 8'h00);
+    byte_slot(REG_TIME_DIFF, 1'b0, 1'b1, 8'h01, 8'h00);
+    @(negedge i_clk);
+    host_req = '0;
+    host_req.wr = 1'b1;
+    host_req.addr = REG_DG_IGNORED[11:2];
+    host_req.wstrb = 8'h30;
+    host_pending = 1;
+    byte_slot(REG_TIME_DIFF, 1'b0, 1'b1, 8'h01, 8'h00);
+    check(clear_meets_byte == 1, $sformatf("host clear met the byte in %0d clocks", clear_meets_byte));
+    host_read(REG_DG_STATUS, data);
+    check(data[47:32] == 16'd1, $sformatf("clear in the clock of an ignored byte leaves 1, %0d",
+                                          data[47:32]));
+    host_write(REG_DG_IGNORED, 64'h0, 8'h00);
+    host_read(REG_DG_STATUS, data);
+    check(data[47:32] == 16'd1, "a write with no strobe of DG_IGNORED leaves it");
+    idle(45);
+    end_frame(1'b1);
+    idle(50);
+    host_write(REG_DG_IGNORED, 64'h0, 8'hF0);
+    host_write(REG_DG_STATUS, 64'hFF, 8'h01);
 
     // Step during a frame drops its difference
     $display("test: step during a frame");
