@@ -84,8 +84,38 @@ them at any time without disturbing a running output.
      - 0
      - SYNC1 target most recently loaded or computed, ns
 
-Offset 0x20C is not mapped. The SYNC1 registers and ACT1 read as zero when
-``SYNC1_EN`` = 0, and ACK1 is then ignored.
+Bits not listed read as zero and ignore writes. Offset 0x20C is not mapped.
+The SYNC1 registers and ACT1 read as zero when ``SYNC1_EN`` = 0, and ACK1 is
+then ignored.
+
+``SYNC0_NEXT`` and ``SYNC1_NEXT`` change only when an output loads a time and
+when the sequencer returns a target. An activation that passes the
+configuration check in clock a, the clock in which its write is on the register
+path, loads the start into ``SYNC0_NEXT``, and with ACT1 into ``SYNC1_NEXT``, so
+both read the start from clock a + 1. SYNC1 loads each later base in the same
+way, which is the SYNC0 target that it follows, without the shift. A computed
+target shows from clock j + 6, where j is the clock in which its computation
+starts, when the sequencer grants the job in its request clock j + 2. Each
+clock that the job waits for its grant adds one clock, and so does each clock
+in which a step holds the request back. Without a step the target shows by
+clock j + 41, within the sequencer bound.
+
+For SYNC0, j is the clock of the compare hit of a rise (`Edge timing`_). The
+activation check returns the start unchanged. For SYNC1, j is the clock in
+which it loads a base, and ``SYNC1_NEXT`` reads the base from clock j + 1 until
+the SYNC1 target shows. At activation j = a. Later, without a step, j is the
+later of two clocks, the clock after the previous SYNC1 rise compare hit and
+the third clock after ``SYNC0_NEXT`` first shows the base.
+
+A target that its check finds late shows in the register, because the
+sequencer returns the target before the check result. An activation refused
+with CFG_ERR changes neither register, and one refused with START_LATE leaves
+the start in ``SYNC0_NEXT``. After an output stops, its register keeps its
+value until an activation loads it again. If it stops before the sequencer
+returns its target, it keeps the value from before that computation, which for
+SYNC1 is the base. The one exception is the SYNC1 check that a step requested,
+which still ends after a late SYNC0 target (subsection Steps) and can then
+return the SYNC1 target.
 
 Interrupts
 ~~~~~~~~~~
@@ -146,10 +176,14 @@ Modes
        high is an overrun. It makes no edge, sets OVERRUN0 (OVERRUN1), and the
        next target is computed as usual.
 
-An acknowledge drops the output at the next clock with fine code 0. An
-acknowledge while the output is low is ignored. An acknowledge that arrives in
-the compare clock of a target (see `Edge timing`_) or later is too late for
-that target.
+An acknowledge that is on the register path in clock c while the output is
+high drops the output at the end of clock c with fine code 0. The output is
+therefore low from clock c + 1, the clock in which ``o_pready`` is high. An
+acknowledge while the output is low is ignored, even when the compare of the
+next rise has already hit. An acknowledge that arrives in the compare clock of
+a target (see `Edge timing`_) or later is too late for that target. In cyclic
+and single-shot mode ACK0 and ACK1 are ignored, also while the output is high,
+and the pulse ends at its falling edge.
 
 Update
 ~~~~~~
@@ -164,10 +198,27 @@ The check therefore also refuses a new cycle that leaves no room for these
 pulses: in cyclic and acknowledged mode, one below the active width plus
 256 ns, or with SYNC1 on below the active width plus the active shift plus
 352 ns (w as in `Refused configurations`_). If the check fails, CFG_ERR is set
-and the old settings stay. Either way the pending flag clears. An UPDATE
-written in the clock of a SYNC0 target applies at the following target. A
-pending update is dropped when SYNC0 stops, by a deactivation, a late target
-or the end of a single-shot pulse.
+and the old settings stay. Either way the pending flag clears.
+
+The next SYNC0 target in this sense is the first one whose rise compare hit
+(clock k in `Edge timing`_) comes after the clock in which the UPDATE is on the
+register path, so an UPDATE on the path in clock k itself waits for the
+following target. With ``FINE_EN`` = 0, clock k is the clock that ends at the
+rising edge of the output. With ``FINE_EN`` = 1 it is one clock earlier, or two
+clocks earlier when i = 16.
+
+``SYNC_STATUS`` [2] shows the pending update. An UPDATE on the register path in
+clock c sets it at the end of clock c if SYNC0 runs in that clock (ACT0 reads
+one), and it is ignored otherwise. The bit clears at the end of the clock of
+the next compare hit of a SYNC0 rise, and at the end of the clock of a
+deactivation, of a write of ``SYNC_CTRL`` with ACT0 set while SYNC0 is off, and
+of a late SYNC0 target (after which START_LATE or LATE0 reads one). An UPDATE
+in the clock of a compare hit sets it again. After SYNC0 has stopped, a pending
+update is never applied, and the bit keeps its value until the next write of
+``SYNC_CTRL`` with ACT0 set clears it. The bit stays set in this way after an
+UPDATE that follows the compare hit of a single-shot pulse or that meets a late
+target in its clock, and when an update is pending as a late first SYNC1 target
+stops SYNC0.
 
 SYNC1
 ~~~~~
@@ -255,9 +306,11 @@ runs per output.
 Edge timing
 ~~~~~~~~~~~
 
-Time is counted here in units of 2^-8 ns, one fine step is 30 units and one
-nominal tick is 480. t(k) is the system time in clock k (the clock that ends
-at edge E(k)), and X is the armed target (T or E).
+Every time and error in this subsection is in units of 2^-8 ns. One fine step
+is 30 units and one nominal tick is 480. X is the armed target (T or E), a
+whole number of units. t(k) is the system time in clock k (the clock that ends
+at edge E(k)) with its whole 32-bit fraction, so it is in general not a whole
+number of units.
 
 With ``FINE_EN`` = 0 the compare hits in the first clock k with
 t(k) >= X, and the output changes at E(k) with code 0.
@@ -267,7 +320,7 @@ t(k) > X - 960 units (3.75 ns). The edge is placed from that clock:
 
 .. code::
 
-   P   = floor((X - t(k)) * 256) - 450        always in 29 .. 509
+   P   = floor(X - t(k)) - 450                always in 29 .. 509
    g   = floor(P / 30)
    q   = P - 30 * g                           0 .. 29
    up  = (g == 0) or (e + q > 15)
@@ -276,9 +329,8 @@ t(k) > X - 960 units (3.75 ns). The edge is placed from that clock:
 
 If i < 16, the output changes at E(k+1) with code i. If i = 16, it changes at
 E(k+2) with code 0. e is the placement error of the previous edge of the same
-kind (rising or falling) of the same output, in units of 2^-8 ns. It is
-cleared to 0 when the output is activated and updated only by edges that are
-driven.
+kind (rising or falling) of the same output. It is cleared to 0 when the output
+is activated and updated only by edges that are driven.
 
 The rule predicts the edge at t(k) + 480 units and places the output on the
 grid point below the target (floor) or the one above it (floor + 1). It takes
@@ -402,10 +454,11 @@ Requests that meet
      - The running output keeps the start it copied. The new value is used at
        the next activation.
    * - UPDATE and ACK0 in one write
-     - Both act. The output drops at the next clock, and the update waits for
+     - Both act. The output drops as for ACK0 alone, and the update waits for
        the next SYNC0 target.
-   * - UPDATE in the clock of a SYNC0 target
-     - The update applies at the following target.
+   * - UPDATE on the register path in the clock of the compare hit of a SYNC0
+       rise
+     - The update applies at the following target (subsection Update).
    * - ACK0 in the compare clock of a target in acknowledged mode
      - The output drops, and the target counts as an overrun.
    * - Step while the activation check is in flight
@@ -413,7 +466,12 @@ Requests that meet
        START_LATE or LATE0, exactly one of them. Which one depends on the
        progress of the check, which the ports do not show. A step that lands
        more than ``SEQ_BUDGET`` + 2 clocks after the activating write's
-       register-path clock sets LATE0
+       register-path clock sets LATE0. Both outcomes are intended, and a
+       driver must accept either.
+   * - Activation with a start in the band in which the activation check can
+       go either way (subsection Targets and the window)
+     - The output runs, or the activation is refused with START_LATE. Both
+       outcomes are intended, and a driver must accept either.
    * - Step in the clock of a check result
      - The result is stale and the check is repeated.
    * - Step in the clock of a deactivation
