@@ -49,7 +49,7 @@ package odc_pkg;
   localparam int NUM_LATCH_SLOTS = 2 * MAX_LATCH;
 
   // Version reported in the ID register
-  localparam logic [7:0] ODC_VERSION = 8'h01;
+  localparam logic [7:0] ODC_VERSION = 8'h10;
   localparam logic [7:0] ODC_ID_MAGIC = 8'hDC;
 
   // Register byte offsets

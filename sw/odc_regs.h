@@ -99,7 +99,7 @@
 #define ODC_ID_MAGIC_SHIFT       24u
 #define ODC_ID_MAGIC_MASK        0xFF000000u
 #define ODC_ID_MAGIC             0xDCu
-#define ODC_ID_VERSION           0x01u
+#define ODC_ID_VERSION           0x10u
 
 /* CTRL */
 #define ODC_CTRL_SERVO_EN        0x00000001u

@@ -350,8 +350,9 @@ Registers
      - build
      - [2:0] ports built (``NUM_PORTS``), [5:4] LATCH inputs built
        (``NUM_LATCH``), [8] SYNC1 built, [9] fine codes built, [10] holdover
-       built, [11] loop differences built, [23:16] version (0x01), [31:24]
-       magic number (0xDC)
+       built, [11] loop differences built, [23:16] version, major in
+       [23:20] and minor in [19:16] (0x10, release 1.0), [31:24] magic
+       number (0xDC)
    * - 0x004
      - ``CTRL``
      - RW
@@ -384,8 +385,8 @@ Registers
      - 0
      - System time fraction, 2^-32 ns, stored at the last ``SYSTIME_LO`` read
 
-Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC01_0F24 in the
-default build and 0xDC01_0001 in the minimal build. ``CTRL`` drives the servo,
+Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC10_0F24 in the
+default build and 0xDC10_0001 in the minimal build. ``CTRL`` drives the servo,
 the monitor and the datagram engine (sections `Drift servo and monitor`_ and
 `Time-datagram engine`_).
 

@@ -321,8 +321,8 @@ class odc_host_model;
     value[9] = fine_en;
     value[10] = holdover_en;
     value[11] = loop_diff_en;
-    value[23:16] = ODC_VERSION;
-    value[31:24] = ODC_ID_MAGIC;
+    value[23:16] = SPEC_VERSION;
+    value[31:24] = SPEC_ID_MAGIC;
     return value;
   endfunction
 

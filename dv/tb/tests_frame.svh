@@ -199,8 +199,8 @@ function automatic logic [31:0] frame_id_value();
   value[9] = FINE_EN;
   value[10] = HOLDOVER_EN;
   value[11] = LOOP_DIFF_EN;
-  value[23:16] = ODC_VERSION;
-  value[31:24] = ODC_ID_MAGIC;
+  value[23:16] = SPEC_VERSION;
+  value[31:24] = SPEC_ID_MAGIC;
   return value;
 endfunction
 

@@ -166,9 +166,9 @@ task automatic host_id();
   logic [31:0] expected;
   host_start();
   expected = (NUM_PORTS == 4 && SYNC1_EN && NUM_LATCH == 2 && FINE_EN && HOLDOVER_EN &&
-              LOOP_DIFF_EN) ? 32'hDC01_0F24 :
+              LOOP_DIFF_EN) ? 32'hDC10_0F24 :
              (NUM_PORTS == 1 && !SYNC1_EN && NUM_LATCH == 0 && !FINE_EN && !HOLDOVER_EN &&
-              !LOOP_DIFF_EN) ? 32'hDC01_0001 : hmodel.id_value();
+              !LOOP_DIFF_EN) ? 32'hDC10_0001 : hmodel.id_value();
   host_read(REG_ID, data, "ID");
   chk.check_eq("ID against the specification's build value", data, expected);
   for (int low = 1; low < 4; low++) host_read_only(REG_ID | 12'(low), "ID with paddr[1:0] set");
