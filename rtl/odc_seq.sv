@@ -52,10 +52,6 @@ module odc_seq
         opnd_mask.b = '1;
         opnd_mask.mode[0] = 1'b1;
       end
-      JOB_OFS: begin
-        opnd_mask.a[TS_W-1:TS_FRAC_W] = '1;
-        opnd_mask.b[TS_W-1:TS_FRAC_W] = '1;
-      end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         opnd_mask.a[LO_W-1:0] = '1;
         opnd_mask.b[LO_W-1:0] = '1;
@@ -93,24 +89,12 @@ module odc_seq
     endcase
   endfunction
 
-  // Bits of the low word of b that a first op reads, all but the fraction of
-  // the offset step
-  function automatic logic [LO_W-1:0] b_read(input job_e job);
-    if (job == JOB_OFS) begin
-      b_read = {{(LO_W - TS_FRAC_W) {1'b1}}, {TS_FRAC_W{1'b0}}};
-    end else begin
-      b_read = '1;
-    end
-  endfunction
-
   // Written as comparisons, so no tool turns it into a ROM with state
   function automatic cls_e job_class(input job_e job);
     if (job == JOB_FRAME) begin
       job_class = CLS_FRAME;
     end else if (job == JOB_TDIFF) begin
       job_class = CLS_TDIFF;
-    end else if (job == JOB_OFS) begin
-      job_class = CLS_OFS;
     end else if (job inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
       job_class = CLS_PORT;
     end else if (job inside {JOB_LATCH0, JOB_LATCH1, JOB_LATCH2, JOB_LATCH3}) begin
@@ -152,7 +136,6 @@ module odc_seq
   localparam job_e ROUND_ORDER[NUM_JOBS] = '{
       JOB_FRAME,
       JOB_TDIFF,
-      JOB_OFS,
       JOB_PORT1,
       JOB_PORT2,
       JOB_PORT3,
@@ -253,10 +236,9 @@ module odc_seq
   end
 
   // Pick the word that A[71:40] holds from the grant: the high word of b for
-  // the time difference and the offset step, b[31:0] for the frame job, and
-  // c[31:0] for the others
+  // the time difference, b[31:0] for the frame job, and c[31:0] for the others
   always_comb begin
-    if (pick[JOB_TDIFF] || pick[JOB_OFS]) begin
+    if (pick[JOB_TDIFF]) begin
       opnd_hold = opnd.b[TS_W-1:LO_W];
     end else if (pick[JOB_FRAME]) begin
       opnd_hold = opnd.b[HOLD_W-1:0];
@@ -347,18 +329,15 @@ module odc_seq
   logic [LO_W-1:0] y_first;
   logic            sub_first;
 
-  logic [LO_W-1:0] b_first;
-
   always_comb begin
     y_first = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      b_first = i_opnd[j].b[LO_W-1:0] & b_read(job_e'(j));
       if (pick[j]) begin
         unique case (job_class(job_e'(j)))
           CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code]);
           CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(SOF_PHASE[i_opnd[j].code]);
-          CLS_SYNC: y_first = y_first | (b_first & {LO_W{~i_opnd[j].mode[0]}});
-          default: y_first = y_first | ~b_first;
+          CLS_SYNC: y_first = y_first | (i_opnd[j].b[LO_W-1:0] & {LO_W{~i_opnd[j].mode[0]}});
+          default: y_first = y_first | ~i_opnd[j].b[LO_W-1:0];
         endcase
       end
     end
@@ -500,9 +479,7 @@ module odc_seq
   end
 
   // Track the spacing of new frame and time-difference requests. A pair closer
-  // than the budget blocks the tighter bound for three budgets.
-  localparam int SPACED_BOUND = SEQ_BUDGET - 2;
-
+  // than the budget blocks the spaced bound for three budgets.
   logic       sva_frame_held_r;
   logic       sva_tdiff_held_r;
   logic       sva_new_frame;
@@ -659,9 +636,9 @@ module odc_seq
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
 
-      // Last result within the budget, counting the request clock as the first
+      // Last result within the bound, counting the request clock as the first
       a_budget :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(SEQ_BUDGET));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(LAST_BOUND));
 
       // Two clocks less while the frame job and the time difference keep their spacing
       a_budget_spaced :

@@ -5,11 +5,16 @@ package odc_seq_pkg;
   // Micro-op counter width, enough for the longest program of six ops
   localparam int STEP_W = 3;
 
+  // Last-result bounds of the job count, request clock counted as the first.
+  // The spaced bound holds while the frame job and the time difference keep
+  // the byte-interface spacing.
+  localparam int LAST_BOUND = 40;
+  localparam int SPACED_BOUND = 38;
+
   // Program classes
   typedef enum logic [2:0] {
     CLS_FRAME,
     CLS_TDIFF,
-    CLS_OFS,
     CLS_PORT,
     CLS_LATCH,
     CLS_SYNC

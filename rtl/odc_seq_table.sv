@@ -84,18 +84,6 @@ module odc_seq_table
         end
       end
 
-      // Offset step
-      CLS_OFS: begin
-        if (i_step == '0) begin
-          o_op.y_sel = Y_B;
-        end else begin
-          o_op.hi    = 1'b1;
-          o_op.y_sel = Y_HOLD;
-          o_op.emit  = 1'b1;
-          o_op.last  = 1'b1;
-        end
-      end
-
       // Port time t_k kept in A, loop difference in mode 1, local time
       CLS_PORT: begin
         unique case (i_step)

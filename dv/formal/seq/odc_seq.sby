@@ -2,6 +2,8 @@
 prove
 spaced
 bmc
+cut
+spaced_cut
 
 [options]
 prove: mode prove
@@ -10,6 +12,12 @@ spaced: mode prove
 spaced: depth 48
 bmc: mode bmc
 bmc: depth 60
+cut: mode bmc
+cut: depth 48
+cut: expect fail
+spaced_cut: mode bmc
+spaced_cut: depth 48
+spaced_cut: expect fail
 
 [engines]
 smtbmc yices
@@ -17,6 +25,8 @@ smtbmc yices
 [script]
 prove: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
 spaced: read_slang -DSYNTHESIS -DSEQ_SPACED odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
+cut: read_slang -DSYNTHESIS -DSEQ_CUT=1 odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
+spaced_cut: read_slang -DSYNTHESIS -DSEQ_SPACED -DSEQ_CUT=1 odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
 bmc: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
 prep -top odc_seq_formal
 

@@ -2,6 +2,7 @@
 
 module odc_seq_formal
   import odc_pkg::*;
+  import odc_seq_pkg::*;
 (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -11,12 +12,14 @@ module odc_seq_formal
 
   localparam int AGE_W = 6;
 
-  // Last-result bound. With the byte-interface spacing of the frame job and the
-  // time difference it is two clocks less than the budget.
+  // Last-result bound, tightened by SEQ_CUT clocks to show that it is exact
+`ifndef SEQ_CUT
+  `define SEQ_CUT 0
+`endif
 `ifdef SEQ_SPACED
-  localparam int BOUND = SEQ_BUDGET - 2;
+  localparam int BOUND = SPACED_BOUND - `SEQ_CUT;
 `else
-  localparam int BOUND = SEQ_BUDGET;
+  localparam int BOUND = LAST_BOUND - `SEQ_CUT;
 `endif
 
   logic     [NUM_JOBS-1:0] gnt;
@@ -152,14 +155,12 @@ module odc_seq_formal
       program_of = 3'd0;
     end else if (job == JOB_TDIFF) begin
       program_of = 3'd1;
-    end else if (job == JOB_OFS) begin
-      program_of = 3'd2;
     end else if (job inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
-      program_of = 3'd3;
+      program_of = 3'd2;
     end else if (job inside {JOB_LATCH0, JOB_LATCH1, JOB_LATCH2, JOB_LATCH3}) begin
-      program_of = 3'd4;
+      program_of = 3'd3;
     end else begin
-      program_of = 3'd5;
+      program_of = 3'd4;
     end
   endfunction
 
@@ -209,26 +210,24 @@ module odc_seq_formal
       slot = 0;
     end else if (job == JOB_TDIFF) begin
       slot = 1;
-    end else if (job == JOB_OFS) begin
-      slot = 2;
     end else if (job == JOB_PORT1) begin
-      slot = 3;
+      slot = 2;
     end else if (job == JOB_PORT2) begin
-      slot = 4;
+      slot = 3;
     end else if (job == JOB_PORT3) begin
-      slot = 5;
+      slot = 4;
     end else if (job == JOB_LATCH0) begin
-      slot = 6;
+      slot = 5;
     end else if (job == JOB_LATCH1) begin
-      slot = 7;
+      slot = 6;
     end else if (job == JOB_LATCH2) begin
-      slot = 8;
+      slot = 7;
     end else if (job == JOB_LATCH3) begin
-      slot = 9;
+      slot = 8;
     end else if (job == JOB_SYNC0) begin
-      slot = 10;
+      slot = 9;
     end else begin
-      slot = 11;
+      slot = 10;
     end
     mask_after = ~((NUM_JOBS'(2) << slot) - 1'b1);
   endfunction

@@ -2,6 +2,7 @@
 
 module tb_seq;
   import odc_pkg::*;
+  import odc_seq_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 300_000;
   localparam int MAX_RESULTS = 3;
@@ -149,7 +150,6 @@ module tb_seq;
         end
         expect_result(j, 2'd0, diff, {1'b0, outside_32(diff)});
       end
-      JOB_OFS: expect_result(j, 2'd0, {op.a[71:8], 8'h00} - {op.b[71:8], 8'h00}, 2'b00);
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         tk = low40(op.a - phase_fix(SOF_LATENCY, op.code));
         expect_result(j, 2'd0, tk, 2'b00);
@@ -244,13 +244,6 @@ module tb_seq;
           op.b[71:40] = $urandom();
         end
       end
-      JOB_OFS: begin
-        op.b = $urandom_range(0, 3) == 0 ? op.a : rand_ts();
-        if ($urandom_range(0, 1)) begin
-          op.a[7:0] = 8'h00;
-          op.b[7:0] = 8'h00;
-        end
-      end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         op.a = low40(op.a);
         op.c = {40'h0, $urandom()};
@@ -318,10 +311,9 @@ module tb_seq;
     return !spaced || !pair_seen || (cycle + 1 - last_pair_req >= SEQ_BUDGET);
   endfunction
 
-  // Last-result bound: the budget, and two clocks less while the frame job and
-  // the time difference keep their spacing
+  // Last-result bound, tighter while the frame job and the time difference keep their spacing
   function automatic int unsigned latency_bound();
-    return spaced ? SEQ_BUDGET - 2 : SEQ_BUDGET;
+    return spaced ? SPACED_BOUND : LAST_BOUND;
   endfunction
 
   // Drive whole vectors, so no simulator drops a bit written with a variable index
@@ -591,7 +583,7 @@ module tb_seq;
     drain();
     $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
 
-    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET - 2, "worst case of the spaced count not reached");
+    `CHECK(max_age[JOB_SYNC1] == SPACED_BOUND, "worst case of the spaced count not reached");
 
     $display("directed: worst case, every source in one clock, frame job and time difference together");
     spaced = 1'b0;
@@ -604,7 +596,7 @@ module tb_seq;
     tick();
     drain();
     $display("  last source served took %0d clocks", max_age[JOB_SYNC1]);
-    `CHECK(max_age[JOB_SYNC1] == SEQ_BUDGET, "worst case of the full count not reached");
+    `CHECK(max_age[JOB_SYNC1] == LAST_BOUND, "worst case of the full count not reached");
 
     $display("saturation: every source at once, frame job and time difference unspaced");
     auto_traffic = 1'b1;
