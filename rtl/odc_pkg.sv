@@ -248,7 +248,6 @@ package odc_pkg;
     JOB_PORT2,
     JOB_PORT3,
     JOB_TDIFF,
-    JOB_OFS,
     JOB_LATCH0,
     JOB_LATCH1,
     JOB_LATCH2,
@@ -256,7 +255,7 @@ package odc_pkg;
     JOB_SYNC0,
     JOB_SYNC1
   } job_e;
-  localparam int NUM_JOBS = 12;
+  localparam int NUM_JOBS = 11;
 
   // Job operands, held by the source and captured at the grant
   typedef struct packed {

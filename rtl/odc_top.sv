@@ -112,12 +112,6 @@ module odc_top
       .o_step   (time_step)
   );
 
-  // Offset steps are formed in the time base, so the offset job has no source
-  logic unused_ofs_gnt;
-  assign seq_req[JOB_OFS]  = 1'b0;
-  assign seq_opnd[JOB_OFS] = '0;
-  assign unused_ofs_gnt    = seq_gnt[JOB_OFS];
-
   // Arithmetic sequencer
   odc_seq u_seq (
       .i_clk  (i_clk),
