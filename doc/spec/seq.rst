@@ -36,10 +36,6 @@ correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
      - sel0 a - b. For a 4-byte write the difference is taken modulo 2^40
        and sign-extended from bit 39
      - 2, or 1 for a 4-byte write
-   * - ``JOB_OFS``
-     - a = {new offset, 0x00}, b = {old offset, 0x00}
-     - sel0 a - b
-     - 2
    * - ``JOB_PORT1`` to ``JOB_PORT3``
      - a = raw time {ns[31:0], frac}, code, b = t0[39:0], c = forwarding
        constant, d = {offset, 0x00}, mode[0] = form the loop difference
@@ -86,9 +82,8 @@ carry flags, and every other result has both flag bits at zero.
 The sequencer reads only the operand bits that a job defines. Bits outside
 them are taken as zero, so b of ``JOB_FRAME`` is read as ``b[31:0]`` only and
 the low 8 bits of c as zero. In the same way the port job reads ``a[39:0]``,
-``b[39:0]``, ``c[31:0]`` and ``d[39:8]``, the offset job ``a[71:8]`` and
-``b[71:8]``, and the SYNC jobs ``b[39:0]`` and ``c[31:0]`` beside the whole of
-a and d. The ``mode`` bit is read only by the time difference, the port and
+``b[39:0]``, ``c[31:0]`` and ``d[39:8]``, and the SYNC jobs ``b[39:0]`` and
+``c[31:0]`` beside the whole of a and d. The ``mode`` bit is read only by the time difference, the port and
 the SYNC jobs, and ``mode[1]`` is never read.
 
 Request, grant and result
@@ -145,9 +140,8 @@ waiting, and the words that a grant loads into A never meet an operation that
 still reads A.
 
 The grant goes round robin in a fixed order, starting after the source granted
-last: ``JOB_FRAME``, ``JOB_TDIFF``, ``JOB_OFS``, ``JOB_PORT1`` to
-``JOB_PORT3``, ``JOB_LATCH0`` to ``JOB_LATCH3``, ``JOB_SYNC0`` and
-``JOB_SYNC1``. Each waiting source is therefore served once before any source
+last: ``JOB_FRAME``, ``JOB_TDIFF``, ``JOB_PORT1`` to ``JOB_PORT3``,
+``JOB_LATCH0`` to ``JOB_LATCH3``, ``JOB_SYNC0`` and ``JOB_SYNC1``. Each waiting source is therefore served once before any source
 is served twice. The order is not that of the job numbers, because the time
 bound needs the time difference right after the frame job. After a reset the
 order starts at ``JOB_FRAME``.
@@ -163,8 +157,8 @@ Each operation passes three stages, one clock each:
   which is forwarded without a stall. A keeps the sums that later operations
   reuse (t0, t_k and T). At the grant it takes the high word of a into its low
   half and a 32-bit word into its high half (b[31:0] of the frame job, the high
-  word of b of the time difference and the offset step, c[31:0] of the port
-  and SYNC jobs), for the operations in clocks g + 1 and g + 2.
+  word of b of the time difference, c[31:0] of the port and SYNC jobs), for
+  the operations in clocks g + 1 and g + 2.
 * Execute. The adder adds the two registers and the carry. The sum is
   formatted into the 72-bit result and registered.
 * Result. The result is on the bus, and the range checks behind the flags
@@ -195,8 +189,6 @@ is therefore as follows.
      - 6
    * - Time difference
      - 2
-   * - Offset step
-     - 2
    * - Ports 1 to 3 with loop differences
      - 12
    * - Four LATCH slots
@@ -204,19 +196,23 @@ is therefore as follows.
    * - SYNC0 and SYNC1
      - 10
    * - Total
-     - 40
+     - 38
 
-The 40 operations issue in 40 consecutive clocks starting with the request
+The 38 operations issue in 38 consecutive clocks starting with the request
 clock, and the last result follows two clocks after its operation issues, one
-clock to execute and one on the bus, in the 42nd clock. The bound is met with
-no slack for this mix, so a new job, or an operation added to a job, needs a
-new count.
+clock to execute and one on the bus, in the 40th clock. Every job therefore
+finishes within 40 clocks, two clocks inside the budget. A new job, or an
+operation added to a job, needs a new count.
 
 With the byte-interface spacing, requests of ``JOB_FRAME`` and ``JOB_TDIFF``
-are at least 42 clocks apart. Each of the two finishes within 42 clocks of its
+are at least 42 clocks apart. Each of the two finishes within 40 clocks of its
 request and the time difference follows the frame job in the round-robin
-order, so they are never both ahead of a request. The worst case is then 38
-operations, and every job finishes within 40 clocks.
+order, so they are never both ahead of a request. The worst case is then 36
+operations, and every job finishes within 38 clocks.
+
+Both bounds are reached when every source requests in one clock, with and
+without the time difference, and the last source in the round-robin order
+then takes exactly 40 and 38 clocks.
 
 Reset
 ~~~~~
