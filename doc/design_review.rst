@@ -158,7 +158,9 @@ says so.
      - The schedule proof assumed at most one offset step per byte time,
        which a host offset write cannot guarantee.
      - Medium
-     - Only the frame-caused jobs are spaced in the proof. Host offset
-       commits are unconstrained and counted in the worst case.
-     - Sequencer proof (``make formal``) and the recount in the specification,
-       section Arithmetic sequencer
+     - Only the frame-caused jobs are spaced in the proof. The offset step
+       was later moved into the time base, which forms it from the ``OFFSET``
+       write, so it takes no sequencer time at all.
+     - Sequencer proof (``make formal``), the recount in the specification,
+       section Arithmetic sequencer, and ``frame_random_def``, which writes
+       ``OFFSET`` beside frame jobs
