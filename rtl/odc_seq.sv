@@ -25,10 +25,10 @@ module odc_seq
   localparam int WINDOW_BIT = SYNC_WINDOW_NS_W - 1 + TS_FRAC_W;
 
   // Phase-code corrections, latency*480 + 30*code + 15 in 2^-8 ns
-  typedef logic [15:0][PHASE_W-1:0] phase_table_t;
+  typedef logic [2**CODE_W-1:0][PHASE_W-1:0] phase_table_t;
 
   function automatic phase_table_t phase_table(input int latency);
-    for (int code = 0; code < 16; code++) begin
+    for (int code = 0; code < 2 ** CODE_W; code++) begin
       phase_table[code] = PHASE_W'(latency * TICK_TS + FINE_STEP_TS * code + HALF_STEP_TS);
     end
   endfunction
@@ -43,7 +43,7 @@ module odc_seq
     unique case (job)
       JOB_FRAME: begin
         opnd_mask.a = '1;
-        opnd_mask.b[31:0] = '1;
+        opnd_mask.b[HOLD_W-1:0] = '1;
         opnd_mask.c[TS_W-1:TS_FRAC_W] = '1;
         opnd_mask.code = '1;
       end
@@ -55,7 +55,7 @@ module odc_seq
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         opnd_mask.a[LO_W-1:0] = '1;
         opnd_mask.b[LO_W-1:0] = '1;
-        opnd_mask.c[31:0] = '1;
+        opnd_mask.c[HOLD_W-1:0] = '1;
         opnd_mask.d[LO_W-1:TS_FRAC_W] = '1;
         opnd_mask.code = '1;
         opnd_mask.mode[0] = 1'b1;
@@ -67,7 +67,7 @@ module odc_seq
       JOB_SYNC0, JOB_SYNC1: begin
         opnd_mask.a = '1;
         opnd_mask.b[LO_W-1:0] = '1;
-        opnd_mask.c[31:0] = '1;
+        opnd_mask.c[HOLD_W-1:0] = '1;
         opnd_mask.d = '1;
         opnd_mask.mode[0] = 1'b1;
       end
@@ -125,7 +125,7 @@ module odc_seq
   // Result stage
   logic                 w_valid_r;
   job_e                 w_job_r;
-  logic  [         1:0] w_sel_r;
+  logic  [   SEL_W-1:0] w_sel_r;
   logic                 w_last_r;
   flag_e                w_flag_r;
   logic  [    LO_W-1:0] w_lo_r;
@@ -201,7 +201,7 @@ module odc_seq
 
   // Encode the picked source and its program, each bit an OR of picks
   logic [JOB_W-1:0] pick_job;
-  logic [      2:0] pick_cls;
+  logic [$bits(cls_e)-1:0] pick_cls;
 
   always_comb begin
     pick_job = '0;
@@ -630,22 +630,22 @@ module odc_seq
   a_src_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & sva_busy_r) == '0);
 
-  generate
-    for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job_checks
-      a_src_hold :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job_checks
+    // Repeat the reset in both terms. The simulator's disable iff alone lets
+    // this check fail falsely around a reset in mid-traffic.
+    a_src_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
 
-      // Last result within the bound, counting the request clock as the first
-      a_budget :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(LAST_BOUND));
+    // Last result within the bound, counting the request clock as the first
+    a_budget :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(LAST_BOUND));
 
-      // Two clocks less while the frame job and the time difference keep their spacing
-      a_budget_spaced :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
-    end
-  endgenerate
+    // Two clocks less while the frame job and the time difference keep their spacing
+    a_budget_spaced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
+  end
 
 `endif
 

@@ -11,6 +11,9 @@ package odc_seq_pkg;
   localparam int LAST_BOUND = 40;
   localparam int SPACED_BOUND = 38;
 
+  // Result select width on the broadcast
+  localparam int SEL_W = 2;
+
   // Program classes
   typedef enum logic [2:0] {
     CLS_FRAME,
@@ -55,16 +58,16 @@ package odc_seq_pkg;
 
   // Micro-op
   typedef struct packed {
-    logic       hi;
-    xsel_e      x_sel;
-    ysel_e      y_sel;
-    logic       sub;
-    logic       wr_a;
-    logic       emit;
-    logic [1:0] sel;
-    logic       last;
-    fmt_e       fmt;
-    flag_e      flag;
+    logic             hi;
+    xsel_e            x_sel;
+    ysel_e            y_sel;
+    logic             sub;
+    logic             wr_a;
+    logic             emit;
+    logic [SEL_W-1:0] sel;
+    logic             last;
+    fmt_e             fmt;
+    flag_e            flag;
   } uop_t;
 
   // Adder width, the 32-bit word with the 8-bit fraction

@@ -17,7 +17,7 @@ module odc_seq_table
         sub: 1'b1,
         wr_a: 1'b0,
         emit: 1'b0,
-        sel: 2'd0,
+        sel: SEL_W'(0),
         last: 1'b0,
         fmt: FMT_WIDE,
         flag: FLAG_NONE
@@ -35,32 +35,32 @@ module odc_seq_table
       // Frame time t0 kept in A, compensated t0 - b, local t0 - c
       CLS_FRAME: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = Y_PHASE;
             o_op.wr_a  = 1'b1;
           end
-          3'd1: begin
+          STEP_W'(1): begin
             o_op.hi   = 1'b1;
             o_op.wr_a = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = 2'd0;
+            o_op.sel  = SEL_W'(0);
           end
-          3'd2: begin
+          STEP_W'(2): begin
             o_op.y_sel = Y_HOLD;
           end
-          3'd3: begin
+          STEP_W'(3): begin
             o_op.hi   = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = 2'd1;
+            o_op.sel  = SEL_W'(1);
           end
-          3'd4: begin
+          STEP_W'(4): begin
             o_op.y_sel = Y_C;
           end
           default: begin
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_C;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
           end
         endcase
@@ -87,37 +87,37 @@ module odc_seq_table
       // Port time t_k kept in A, loop difference in mode 1, local time
       CLS_PORT: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = Y_PHASE;
             o_op.wr_a  = 1'b1;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd0;
+            o_op.sel   = SEL_W'(0);
             o_op.fmt   = FMT_ZERO;
           end
-          3'd1: begin
+          STEP_W'(1): begin
             o_op.x_sel = X_KEEP;
             if (i_mode) begin
               o_op.y_sel = Y_B;
             end else begin
               o_op.y_sel = Y_D;
               o_op.emit  = 1'b1;
-              o_op.sel   = 2'd2;
+              o_op.sel   = SEL_W'(2);
               o_op.last  = 1'b1;
               o_op.fmt   = FMT_ZERO;
             end
           end
-          3'd2: begin
+          STEP_W'(2): begin
             o_op.x_sel = X_SUM;
             o_op.y_sel = Y_HOLD;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+            o_op.sel   = SEL_W'(1);
             o_op.fmt   = FMT_BORROW;
             o_op.flag  = FLAG_RANGE;
           end
           default: begin
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
             o_op.fmt   = FMT_ZERO;
           end
@@ -138,33 +138,33 @@ module odc_seq_table
       // SYNC target T kept in A, pulse end T + c as a low word, remaining time T - d
       default: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = i_mode ? Y_ZERO : Y_B;
             o_op.sub   = 1'b0;
             o_op.wr_a  = 1'b1;
           end
-          3'd1: begin
+          STEP_W'(1): begin
             o_op.hi   = 1'b1;
             o_op.sub  = 1'b0;
             o_op.wr_a = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = 2'd0;
+            o_op.sel  = SEL_W'(0);
           end
-          3'd2: begin
+          STEP_W'(2): begin
             o_op.y_sel = Y_HOLD;
             o_op.sub   = 1'b0;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+            o_op.sel   = SEL_W'(1);
             o_op.fmt   = FMT_ZERO;
           end
-          3'd3: begin
+          STEP_W'(3): begin
             o_op.y_sel = Y_D;
           end
           default: begin
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
             o_op.flag  = FLAG_SYNC;
           end
