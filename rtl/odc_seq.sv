@@ -25,10 +25,10 @@ module odc_seq
   localparam int WINDOW_BIT = SYNC_WINDOW_NS_W - 1 + TS_FRAC_W;
 
   // Phase-code corrections, latency*480 + 30*code + 15 in 2^-8 ns
-  typedef logic [15:0][PHASE_W-1:0] phase_table_t;
+  typedef logic [2**CODE_W-1:0][PHASE_W-1:0] phase_table_t;
 
   function automatic phase_table_t phase_table(input int latency);
-    for (int code = 0; code < 16; code++) begin
+    for (int code = 0; code < 2 ** CODE_W; code++) begin
       phase_table[code] = PHASE_W'(latency * TICK_TS + FINE_STEP_TS * code + HALF_STEP_TS);
     end
   endfunction
@@ -43,7 +43,7 @@ module odc_seq
     unique case (job)
       JOB_FRAME: begin
         opnd_mask.a = '1;
-        opnd_mask.b[31:0] = '1;
+        opnd_mask.b[HOLD_W-1:0] = '1;
         opnd_mask.c[TS_W-1:TS_FRAC_W] = '1;
         opnd_mask.code = '1;
       end
@@ -52,14 +52,10 @@ module odc_seq
         opnd_mask.b = '1;
         opnd_mask.mode[0] = 1'b1;
       end
-      JOB_OFS: begin
-        opnd_mask.a[TS_W-1:TS_FRAC_W] = '1;
-        opnd_mask.b[TS_W-1:TS_FRAC_W] = '1;
-      end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
         opnd_mask.a[LO_W-1:0] = '1;
         opnd_mask.b[LO_W-1:0] = '1;
-        opnd_mask.c[31:0] = '1;
+        opnd_mask.c[HOLD_W-1:0] = '1;
         opnd_mask.d[LO_W-1:TS_FRAC_W] = '1;
         opnd_mask.code = '1;
         opnd_mask.mode[0] = 1'b1;
@@ -71,7 +67,7 @@ module odc_seq
       JOB_SYNC0, JOB_SYNC1: begin
         opnd_mask.a = '1;
         opnd_mask.b[LO_W-1:0] = '1;
-        opnd_mask.c[31:0] = '1;
+        opnd_mask.c[HOLD_W-1:0] = '1;
         opnd_mask.d = '1;
         opnd_mask.mode[0] = 1'b1;
       end
@@ -93,24 +89,12 @@ module odc_seq
     endcase
   endfunction
 
-  // Bits of the low word of b that a first op reads, all but the fraction of
-  // the offset step
-  function automatic logic [LO_W-1:0] b_read(input job_e job);
-    if (job == JOB_OFS) begin
-      b_read = {{(LO_W - TS_FRAC_W) {1'b1}}, {TS_FRAC_W{1'b0}}};
-    end else begin
-      b_read = '1;
-    end
-  endfunction
-
   // Written as comparisons, so no tool turns it into a ROM with state
   function automatic cls_e job_class(input job_e job);
     if (job == JOB_FRAME) begin
       job_class = CLS_FRAME;
     end else if (job == JOB_TDIFF) begin
       job_class = CLS_TDIFF;
-    end else if (job == JOB_OFS) begin
-      job_class = CLS_OFS;
     end else if (job inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
       job_class = CLS_PORT;
     end else if (job inside {JOB_LATCH0, JOB_LATCH1, JOB_LATCH2, JOB_LATCH3}) begin
@@ -141,7 +125,7 @@ module odc_seq
   // Result stage
   logic                 w_valid_r;
   job_e                 w_job_r;
-  logic  [         1:0] w_sel_r;
+  logic  [   SEL_W-1:0] w_sel_r;
   logic                 w_last_r;
   flag_e                w_flag_r;
   logic  [    LO_W-1:0] w_lo_r;
@@ -152,7 +136,6 @@ module odc_seq
   localparam job_e ROUND_ORDER[NUM_JOBS] = '{
       JOB_FRAME,
       JOB_TDIFF,
-      JOB_OFS,
       JOB_PORT1,
       JOB_PORT2,
       JOB_PORT3,
@@ -218,7 +201,7 @@ module odc_seq
 
   // Encode the picked source and its program, each bit an OR of picks
   logic [JOB_W-1:0] pick_job;
-  logic [      2:0] pick_cls;
+  logic [$bits(cls_e)-1:0] pick_cls;
 
   always_comb begin
     pick_job = '0;
@@ -253,10 +236,9 @@ module odc_seq
   end
 
   // Pick the word that A[71:40] holds from the grant: the high word of b for
-  // the time difference and the offset step, b[31:0] for the frame job, and
-  // c[31:0] for the others
+  // the time difference, b[31:0] for the frame job, and c[31:0] for the others
   always_comb begin
-    if (pick[JOB_TDIFF] || pick[JOB_OFS]) begin
+    if (pick[JOB_TDIFF]) begin
       opnd_hold = opnd.b[TS_W-1:LO_W];
     end else if (pick[JOB_FRAME]) begin
       opnd_hold = opnd.b[HOLD_W-1:0];
@@ -347,18 +329,15 @@ module odc_seq
   logic [LO_W-1:0] y_first;
   logic            sub_first;
 
-  logic [LO_W-1:0] b_first;
-
   always_comb begin
     y_first = '0;
     for (int j = 0; j < NUM_JOBS; j++) begin
-      b_first = i_opnd[j].b[LO_W-1:0] & b_read(job_e'(j));
       if (pick[j]) begin
         unique case (job_class(job_e'(j)))
           CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code]);
           CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(SOF_PHASE[i_opnd[j].code]);
-          CLS_SYNC: y_first = y_first | (b_first & {LO_W{~i_opnd[j].mode[0]}});
-          default: y_first = y_first | ~b_first;
+          CLS_SYNC: y_first = y_first | (i_opnd[j].b[LO_W-1:0] & {LO_W{~i_opnd[j].mode[0]}});
+          default: y_first = y_first | ~i_opnd[j].b[LO_W-1:0];
         endcase
       end
     end
@@ -500,9 +479,7 @@ module odc_seq
   end
 
   // Track the spacing of new frame and time-difference requests. A pair closer
-  // than the budget blocks the tighter bound for three budgets.
-  localparam int SPACED_BOUND = SEQ_BUDGET - 2;
-
+  // than the budget blocks the spaced bound for three budgets.
   logic       sva_frame_held_r;
   logic       sva_tdiff_held_r;
   logic       sva_new_frame;
@@ -653,22 +630,22 @@ module odc_seq
   a_src_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & sva_busy_r) == '0);
 
-  generate
-    for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job_checks
-      a_src_hold :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job_checks
+    // Repeat the reset in both terms. The simulator's disable iff alone lets
+    // this check fail falsely around a reset in mid-traffic.
+    a_src_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
 
-      // Last result within the budget, counting the request clock as the first
-      a_budget :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(SEQ_BUDGET));
+    // Last result within the bound, counting the request clock as the first
+    a_budget :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(LAST_BOUND));
 
-      // Two clocks less while the frame job and the time difference keep their spacing
-      a_budget_spaced :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
-    end
-  endgenerate
+    // Two clocks less while the frame job and the time difference keep their spacing
+    a_budget_spaced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
+  end
 
 `endif
 

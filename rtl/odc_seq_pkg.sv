@@ -5,11 +5,19 @@ package odc_seq_pkg;
   // Micro-op counter width, enough for the longest program of six ops
   localparam int STEP_W = 3;
 
+  // Last-result bounds of the job count, request clock counted as the first.
+  // The spaced bound holds while the frame job and the time difference keep
+  // the byte-interface spacing.
+  localparam int LAST_BOUND = 40;
+  localparam int SPACED_BOUND = 38;
+
+  // Result select width on the broadcast
+  localparam int SEL_W = 2;
+
   // Program classes
   typedef enum logic [2:0] {
     CLS_FRAME,
     CLS_TDIFF,
-    CLS_OFS,
     CLS_PORT,
     CLS_LATCH,
     CLS_SYNC
@@ -50,16 +58,16 @@ package odc_seq_pkg;
 
   // Micro-op
   typedef struct packed {
-    logic       hi;
-    xsel_e      x_sel;
-    ysel_e      y_sel;
-    logic       sub;
-    logic       wr_a;
-    logic       emit;
-    logic [1:0] sel;
-    logic       last;
-    fmt_e       fmt;
-    flag_e      flag;
+    logic             hi;
+    xsel_e            x_sel;
+    ysel_e            y_sel;
+    logic             sub;
+    logic             wr_a;
+    logic             emit;
+    logic [SEL_W-1:0] sel;
+    logic             last;
+    fmt_e             fmt;
+    flag_e            flag;
   } uop_t;
 
   // Adder width, the 32-bit word with the 8-bit fraction
