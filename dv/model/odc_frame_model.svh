@@ -399,8 +399,8 @@ class odc_frame_model;
     return value[71] ? 32'h8000_0000 : 32'h7FFF_FFFF;
   endfunction
 
-  // Offset job: step by the new offset minus the old one
-  static function logic [63:0] ofs_job(logic [63:0] new_offset, logic [63:0] old_offset);
+  // Offset step: the new offset minus the old one
+  static function logic [63:0] offset_step(logic [63:0] new_offset, logic [63:0] old_offset);
     ts_t diff;
     diff = {new_offset, 8'h00} - {old_offset, 8'h00};
     return diff[71:8];
@@ -869,7 +869,7 @@ class odc_frame_model;
   // follows at once, and the time steps by the change in clock path_edge + 3
   function void apply_offset(longint unsigned path_edge);
     logic [63:0] delta;
-    delta = ofs_job(offset, offset_in_force);
+    delta = offset_step(offset, offset_in_force);
     offset_in_force = offset;
     if (delta != '0) begin
       step_request.push_back(delta);
