@@ -8,6 +8,19 @@ Each fault was fixed in the plan before the RTL was written, and the table
 gives the test or run that now covers it. A row whose test does not exist yet
 says so.
 
+Three later changes of the architecture were reviewed the same way, by a
+reviewer who had no part in them: the offset step formed by the time base from
+each ``OFFSET`` write instead of by the sequencer, operands that the sequencer
+reads from their sources at the grant or later instead of capturing them, and
+a time difference delivered to the servo in the fixed clock F + 43. The
+reviewer worked through writes in consecutive clocks, torn offset reads, a
+start of frame next to an ``OFFSET`` write, a master writing ``DELAY``,
+``OFFSET`` and the reference time in one frame while the servo runs, the
+spacing rules at their limits, steps around the delivery clock, reset in
+mid-operation, and the budgets of the sequencer, the byte deadline and the new
+64-bit paths. Every case held, and DR-16 and DR-17 are what was left over from
+the earlier design.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -50,7 +63,7 @@ says so.
        chosen from the previous edges, so consecutive periods differ by at
        most the slew term plus one step. The jitter bound assumes one servo
        update per period and grows with k updates.
-     - ``dv/sync_place_check.py`` (exhaustive over the fraction space, in ``make formal``), the SYNC ``place`` proof, ``sync_jitter_def`` with the trim at zero, ``line_jitter_def`` (2,001 periods at 125 µs with the servo in the loop, one update per period) and ``line_accuracy_def`` (four updates per period against the k-update bound). The rule meets the bound only when the slew term modulo one fine step is at most 14 units (a listed known issue)
+     - ``dv/sync_place_check.py`` (exhaustive over the fraction space, in ``make formal``), the SYNC ``place`` proof, ``sync_jitter_def`` with the trim at zero, ``line_jitter_def`` (2,001 periods at 125 µs with the servo in the loop, one update per period) and ``line_accuracy_def`` (four updates per period against the k-update bound). The rule meets the bound only when the slew term modulo one fine step is at most 13 units, and the placement game in ``dv/sync_place_check.py`` shows that no rule of this kind meets it above 20 units (a listed known issue)
    * - DR-4
      - A +20 µs step with the target 10 µs ahead fires the armed compare at
        once, and a -600 µs step wraps the ±524 µs window and fires too.
@@ -164,3 +177,28 @@ says so.
      - Sequencer proof (``make formal``), the recount in the specification,
        section Arithmetic sequencer, and ``frame_random_def``, which writes
        ``OFFSET`` beside frame jobs
+   * - DR-16
+     - After the offset step left the sequencer, its job was still in the
+       sequencer section, the job table and the RTL. A reference model written
+       from the section would have a job source that nothing requests, and the
+       time bound claimed no slack where two clocks were left.
+     - Low
+     - The offset job is removed from the package, the sequencer, its program
+       table, the proof harness and the section. The recount gives 38
+       operations with the last result in clock 40, or 36 and clock 38 with the
+       byte-interface spacing, inside the 42-clock budget.
+     - Sequencer proofs ``prove`` and ``spaced`` (``make formal``), the same
+       proofs one clock short fail as they should, ``seq_unit_s1`` to
+       ``_s3`` (both worst cases reached exactly)
+   * - DR-17
+     - The README still said that the model knew the landing clock of an
+       offset step only within 64 clocks and that the clock of a time
+       difference at the servo was not stated, and its block diagram drew the
+       offset step from the sequencer.
+     - Low
+     - The README follows the specification: the step shows three clocks
+       after the write on the register path, and the difference reaches the
+       servo in clock F + 43.
+     - ``servo_offset_diff``, ``servo_offset_update``,
+       ``servo_offset_holdover`` and ``frame_tdiff_delivery`` (default and
+       minimal builds), which check both clocks against the model
