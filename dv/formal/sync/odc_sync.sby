@@ -41,8 +41,8 @@ reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync
 coarse: prep -top fv_sync_chan
 fine: prep -top fv_sync_chan
 reach: prep -top fv_sync_chan
-place: read_slang -DSYNTHESIS odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
-place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
+place: read_slang -DSYNTHESIS odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
+place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
 place_wide: prep -top fv_sync_place
 recheck: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_recheck.sv --top fv_sync_recheck
