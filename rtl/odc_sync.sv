@@ -6,29 +6,36 @@ module odc_sync
     parameter bit SYNC1_EN = 1'b1,
     parameter bit FINE_EN  = 1'b1
 ) (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  systime_t        i_time,
-    input  logic            i_step,
-    input  reg_req_t        i_reg_req,
-    output reg_rsp_t        o_reg_rsp,
-    output logic      [1:0] o_seq_req,
-    input  logic      [1:0] i_seq_gnt,
-    output seq_opnd_t [1:0] o_seq_opnd,
-    input  seq_res_t        i_seq_res,
-    output logic            o_sync0,
-    output logic      [3:0] o_sync0_fine,
-    output logic            o_sync1,
-    output logic      [3:0] o_sync1_fine,
-    output logic            o_irq_sync0,
-    output logic            o_irq_sync1,
-    output logic            o_irq_err,
-    output logic            o_irq_overrun
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  systime_t               i_time,
+    input  logic                   i_step,
+    input  reg_req_t               i_reg_req,
+    output reg_rsp_t               o_reg_rsp,
+    output logic      [       1:0] o_seq_req,
+    input  logic      [       1:0] i_seq_gnt,
+    output seq_opnd_t [       1:0] o_seq_opnd,
+    input  seq_res_t               i_seq_res,
+    output logic                   o_sync0,
+    output logic      [CODE_W-1:0] o_sync0_fine,
+    output logic                   o_sync1,
+    output logic      [CODE_W-1:0] o_sync1_fine,
+    output logic                   o_irq_sync0,
+    output logic                   o_irq_sync1,
+    output logic                   o_irq_err,
+    output logic                   o_irq_overrun
 );
 
+  localparam int BYTE_W = 8;
+  localparam int WORD_W = 32;
+  localparam int WORD_BYTES = WORD_W / BYTE_W;
   localparam int WIDTH_W = 18;
+  localparam int WIDTH_LOW_W = 16;
   localparam int DIV_W = 16;
   localparam int MIN_WIDTH_NS = 8;
+
+  // Cycle less width and shift, signed
+  localparam int GAP_W = WORD_W + 2;
 
   // SYNC1 is checked after its SYNC0 target, up to a sequencer budget later
   localparam int SYNC1_MARGIN_NS = 96;
@@ -61,107 +68,107 @@ module odc_sync
   localparam int ST_OVERRUN1 = 13;
 
   // Shadow configuration
-  logic        [   NS_W-1:0] start_r;
-  logic        [       31:0] cycle_r;
-  logic        [WIDTH_W-1:0] width_r;
-  logic        [       31:0] shift_r;
-  logic        [  DIV_W-1:0] div_r;
-  mode_e                     mode_r;
+  logic        [    NS_W-1:0] start_r;
+  logic        [  WORD_W-1:0] cycle_r;
+  logic        [ WIDTH_W-1:0] width_r;
+  logic        [  WORD_W-1:0] shift_r;
+  logic        [   DIV_W-1:0] div_r;
+  mode_e                      mode_r;
 
   // Active configuration
-  mode_e                     act_mode_r;
-  logic        [       31:0] act_cycle_r;
-  logic        [WIDTH_W-1:0] act_width_r;
-  logic        [       31:0] act_shift_r;
-  logic        [  DIV_W-1:0] act_div_r;
-  logic                      update_r;
-  logic                      sync1_on_r;
-  logic                      first_r;
-  logic                      restart_r;
-  logic        [  DIV_W-1:0] index_r;
+  mode_e                      act_mode_r;
+  logic        [  WORD_W-1:0] act_cycle_r;
+  logic        [ WIDTH_W-1:0] act_width_r;
+  logic        [  WORD_W-1:0] act_shift_r;
+  logic        [   DIV_W-1:0] act_div_r;
+  logic                       update_r;
+  logic                       sync1_on_r;
+  logic                       first_r;
+  logic                       restart_r;
+  logic        [   DIV_W-1:0] index_r;
 
   // SYNC1 base taken from a SYNC0 target
-  logic                      base_valid_r;
-  logic        [   NS_W-1:0] base_r;
+  logic                       base_valid_r;
+  logic        [    NS_W-1:0] base_r;
 
   // Sticky errors
-  logic                      start_late_r;
-  logic                      cfg_err_r;
-  logic                      late0_r;
-  logic                      late1_r;
-  logic                      overrun0_r;
-  logic                      overrun1_r;
-  logic                      irq_err_r;
-  logic                      irq_overrun_r;
+  logic                       start_late_r;
+  logic                       cfg_err_r;
+  logic                       late0_r;
+  logic                       late1_r;
+  logic                       overrun0_r;
+  logic                       overrun1_r;
+  logic                       irq_err_r;
+  logic                       irq_overrun_r;
 
   // Register access decode
-  logic                      wr_host;
-  logic                      wr_ctrl;
-  logic                      wr_cmd;
-  logic                      wr_status;
-  logic                      wr_start;
-  logic                      wr_cycle_grp;
-  logic                      wr_shift_grp;
-  logic        [       31:0] ctrl_wdata;
-  logic        [       31:0] cmd_wdata;
-  logic        [       31:0] status_wdata;
-  logic                      ctrl_act0;
-  logic                      ctrl_act1;
-  mode_e                     ctrl_mode;
-  logic                      cmd_update;
-  logic                      cmd_ack0;
-  logic                      cmd_ack1;
+  logic                       wr_host;
+  logic                       wr_ctrl;
+  logic                       wr_cmd;
+  logic                       wr_status;
+  logic                       wr_start;
+  logic                       wr_cycle_grp;
+  logic                       wr_shift_grp;
+  logic        [  WORD_W-1:0] ctrl_wdata;
+  logic        [  WORD_W-1:0] cmd_wdata;
+  logic        [  WORD_W-1:0] status_wdata;
+  logic                       ctrl_act0;
+  logic                       ctrl_act1;
+  mode_e                      ctrl_mode;
+  logic                       cmd_update;
+  logic                       cmd_ack0;
+  logic                       cmd_ack1;
 
   // Configuration check
-  mode_e                     check_mode;
-  logic                      check_sync1;
-  logic        [WIDTH_W-1:0] check_span;
-  logic signed [       33:0] check_gap0;
-  logic signed [       33:0] check_gap1;
-  logic        [WIDTH_W-1:0] keep_span;
-  logic signed [       33:0] keep_gap0;
-  logic signed [       33:0] keep_gap1;
-  logic                      check_ok;
+  mode_e                      check_mode;
+  logic                       check_sync1;
+  logic        [ WIDTH_W-1:0] check_span;
+  logic signed [   GAP_W-1:0] check_gap0;
+  logic signed [   GAP_W-1:0] check_gap1;
+  logic        [ WIDTH_W-1:0] keep_span;
+  logic signed [   GAP_W-1:0] keep_gap0;
+  logic signed [   GAP_W-1:0] keep_gap1;
+  logic                       check_ok;
 
   // Commands
-  logic                      activate;
-  logic                      deactivate;
-  logic                      disable1;
-  logic                      apply_update;
-  logic                      refuse_update;
-  logic                      stop0;
-  logic                      start1;
-  logic                      stop1;
-  logic                      end1;
-  logic                      first1_r;
+  logic                       activate;
+  logic                       deactivate;
+  logic                       disable1;
+  logic                       apply_update;
+  logic                       refuse_update;
+  logic                       stop0;
+  logic                       start1;
+  logic                       stop1;
+  logic                       end1;
+  logic                       first1_r;
 
   // Channel signals
-  logic                      run0;
-  logic                      edge0;
-  logic                      overrun0;
-  logic                      late0;
-  logic                      new_target0;
-  logic        [   NS_W-1:0] target0;
-  logic                      rise0;
-  logic                      free0;
-  logic                      idle0;
-  logic                      run1;
-  logic                      edge1;
-  logic                      new_target1;
-  logic                      free1;
-  logic                      idle1;
-  logic                      overrun1;
-  logic                      late1;
-  logic                      rise1;
-  logic        [   NS_W-1:0] target1;
-  logic                      load1;
-  logic        [  DIV_W-1:0] index_nxt;
+  logic                       run0;
+  logic                       edge0;
+  logic                       overrun0;
+  logic                       late0;
+  logic                       new_target0;
+  logic        [    NS_W-1:0] target0;
+  logic                       rise0;
+  logic                       free0;
+  logic                       idle0;
+  logic                       run1;
+  logic                       edge1;
+  logic                       new_target1;
+  logic                       free1;
+  logic                       idle1;
+  logic                       overrun1;
+  logic                       late1;
+  logic                       rise1;
+  logic        [    NS_W-1:0] target1;
+  logic                       load1;
+  logic        [   DIV_W-1:0] index_nxt;
 
   // Status and read data
-  logic        [       31:0] ctrl_rdata;
-  logic        [       31:0] status_rdata;
-  logic                      reg_hit;
-  logic        [       63:0] reg_rdata;
+  logic        [  WORD_W-1:0] ctrl_rdata;
+  logic        [  WORD_W-1:0] status_rdata;
+  logic                       reg_hit;
+  logic        [2*WORD_W-1:0] reg_rdata;
 
   // Decode host writes, datagram writes are not taken here
   assign wr_host = i_reg_req.wr & ~i_reg_req.dg;
@@ -172,9 +179,9 @@ module odc_sync
   assign wr_cycle_grp = wr_host & (i_reg_req.addr[11:3] == GRP_CYCLE);
   assign wr_shift_grp = wr_host & (i_reg_req.addr[11:3] == GRP_SHIFT) & SYNC1_EN;
 
-  assign ctrl_wdata = i_reg_req.wdata[31:0];
-  assign cmd_wdata = i_reg_req.wdata[63:32];
-  assign status_wdata = i_reg_req.wdata[31:0];
+  assign ctrl_wdata = i_reg_req.wdata[WORD_W-1:0];
+  assign cmd_wdata = i_reg_req.wdata[2*WORD_W-1:WORD_W];
+  assign status_wdata = i_reg_req.wdata[WORD_W-1:0];
   assign ctrl_act0 = ctrl_wdata[0];
   assign ctrl_act1 = ctrl_wdata[1] & SYNC1_EN;
   assign ctrl_mode = mode_e'(ctrl_wdata[3:2]);
@@ -186,14 +193,14 @@ module odc_sync
   assign check_mode = activate ? ctrl_mode : act_mode_r;
   assign check_sync1 = activate ? ctrl_act1 : sync1_on_r;
   assign check_span = (check_mode == MODE_ACK) ? WIDTH_W'(MIN_WIDTH_NS) : width_r;
-  assign check_gap0 = $signed({2'b00, cycle_r}) - $signed({16'h0, check_span}) - 34'(SYNC_GUARD_NS);
-  assign check_gap1 = check_gap0 - $signed({2'b00, shift_r}) - 34'(SYNC1_MARGIN_NS);
+  assign check_gap0 = GAP_W'(cycle_r) - GAP_W'(check_span) - GAP_W'(SYNC_GUARD_NS);
+  assign check_gap1 = check_gap0 - GAP_W'(shift_r) - GAP_W'(SYNC1_MARGIN_NS);
 
   // At an update the pulses of the applying target keep the active width and
   // shift, so the new cycle must also leave room for them
   assign keep_span = (act_mode_r == MODE_ACK) ? WIDTH_W'(MIN_WIDTH_NS) : act_width_r;
-  assign keep_gap0 = $signed({2'b00, cycle_r}) - $signed({16'h0, keep_span}) - 34'(SYNC_GUARD_NS);
-  assign keep_gap1 = keep_gap0 - $signed({2'b00, act_shift_r}) - 34'(SYNC1_MARGIN_NS);
+  assign keep_gap0 = GAP_W'(cycle_r) - GAP_W'(keep_span) - GAP_W'(SYNC_GUARD_NS);
+  assign keep_gap1 = keep_gap0 - GAP_W'(act_shift_r) - GAP_W'(SYNC1_MARGIN_NS);
 
   always_comb begin
     check_ok = 1'b1;
@@ -203,19 +210,19 @@ module odc_sync
     if ((check_mode != MODE_ACK) && (width_r < WIDTH_W'(MIN_WIDTH_NS))) begin
       check_ok = 1'b0;
     end
-    if ((check_mode != MODE_SINGLE) && check_gap0[33]) begin
+    if ((check_mode != MODE_SINGLE) && check_gap0[GAP_W-1]) begin
       check_ok = 1'b0;
     end
     if (SYNC1_EN && check_sync1) begin
       if (div_r == '0) begin
         check_ok = 1'b0;
       end
-      if ((check_mode != MODE_SINGLE) && check_gap1[33]) begin
+      if ((check_mode != MODE_SINGLE) && check_gap1[GAP_W-1]) begin
         check_ok = 1'b0;
       end
     end
     if (!activate && (check_mode != MODE_SINGLE)) begin
-      if (keep_gap0[33] || (SYNC1_EN && check_sync1 && keep_gap1[33])) begin
+      if (keep_gap0[GAP_W-1] || (SYNC1_EN && check_sync1 && keep_gap1[GAP_W-1])) begin
         check_ok = 1'b0;
       end
     end
@@ -238,30 +245,30 @@ module odc_sync
       div_r   <= DIV_W'(1);
       mode_r  <= MODE_CYCLIC;
     end else begin
-      for (int b = 0; b < 8; b++) begin
+      for (int b = 0; b < NS_W / BYTE_W; b++) begin
         if (wr_start && i_reg_req.wstrb[b]) begin
-          start_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+          start_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[BYTE_W*b+:BYTE_W];
         end
       end
-      for (int b = 0; b < 4; b++) begin
+      for (int b = 0; b < WORD_BYTES; b++) begin
         if (wr_cycle_grp && i_reg_req.wstrb[b]) begin
-          cycle_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+          cycle_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[BYTE_W*b+:BYTE_W];
         end
         if (wr_shift_grp && i_reg_req.wstrb[b]) begin
-          shift_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+          shift_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[BYTE_W*b+:BYTE_W];
         end
       end
-      for (int b = 0; b < 2; b++) begin
-        if (wr_cycle_grp && i_reg_req.wstrb[4+b]) begin
-          width_r[8*b+:8] <= i_reg_req.wdata[32+8*b+:8];
+      for (int b = 0; b < WIDTH_LOW_W / BYTE_W; b++) begin
+        if (wr_cycle_grp && i_reg_req.wstrb[WORD_BYTES+b]) begin
+          width_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[WORD_W+BYTE_W*b+:BYTE_W];
         end
       end
-      if (wr_cycle_grp && i_reg_req.wstrb[6]) begin
-        width_r[WIDTH_W-1:16] <= i_reg_req.wdata[48+:WIDTH_W-16];
+      if (wr_cycle_grp && i_reg_req.wstrb[WORD_BYTES+WIDTH_LOW_W/BYTE_W]) begin
+        width_r[WIDTH_W-1:WIDTH_LOW_W] <= i_reg_req.wdata[WORD_W+WIDTH_LOW_W+:WIDTH_W-WIDTH_LOW_W];
       end
-      for (int b = 0; b < 2; b++) begin
-        if (wr_shift_grp && i_reg_req.wstrb[4+b]) begin
-          div_r[8*b+:8] <= i_reg_req.wdata[32+8*b+:8];
+      for (int b = 0; b < DIV_W / BYTE_W; b++) begin
+        if (wr_shift_grp && i_reg_req.wstrb[WORD_BYTES+b]) begin
+          div_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[WORD_W+BYTE_W*b+:BYTE_W];
         end
       end
       if (wr_ctrl) begin
@@ -474,7 +481,7 @@ module odc_sync
     assign o_seq_req[1]  = 1'b0;
     assign o_seq_opnd[1] = '0;
     assign o_sync1       = 1'b0;
-    assign o_sync1_fine  = 4'h0;
+    assign o_sync1_fine  = '0;
     assign run1          = 1'b0;
     assign free1         = 1'b0;
     assign idle1         = 1'b1;
@@ -490,11 +497,12 @@ module odc_sync
   // low bits of the control words are used
   logic unused_bits;
 
-  assign unused_bits = ^{i_reg_req.rd, ctrl_wdata[31:4], cmd_wdata[31:3], check_gap1[32:0],
-                         keep_gap1[32:0], free0, idle0, run1, edge1, new_target1};
+  assign unused_bits = ^{i_reg_req.rd, ctrl_wdata[WORD_W-1:4], cmd_wdata[WORD_W-1:3],
+                         check_gap1[GAP_W-2:0], keep_gap1[GAP_W-2:0], free0, idle0, run1, edge1,
+                         new_target1};
 
   // Register read
-  assign ctrl_rdata = {28'h0, mode_r, sync1_on_r, run0};
+  assign ctrl_rdata = WORD_W'({mode_r, sync1_on_r, run0});
 
   always_comb begin
     status_rdata                = '0;
@@ -513,14 +521,14 @@ module odc_sync
     reg_hit   = 1'b1;
     reg_rdata = '0;
     case (i_reg_req.addr[11:3])
-      GRP_CTRL:  reg_rdata = {32'h0, ctrl_rdata};
+      GRP_CTRL:  reg_rdata = {WORD_W'(0), ctrl_rdata};
       GRP_STATUS: begin
         reg_hit   = ~i_reg_req.addr[2];
-        reg_rdata = {32'h0, status_rdata};
+        reg_rdata = {WORD_W'(0), status_rdata};
       end
       GRP_START: reg_rdata = start_r;
-      GRP_CYCLE: reg_rdata = {(32 - WIDTH_W)'(0), width_r, cycle_r};
-      GRP_SHIFT: reg_rdata = SYNC1_EN ? {(32 - DIV_W)'(0), div_r, shift_r} : '0;
+      GRP_CYCLE: reg_rdata = {(WORD_W - WIDTH_W)'(0), width_r, cycle_r};
+      GRP_SHIFT: reg_rdata = SYNC1_EN ? {(WORD_W - DIV_W)'(0), div_r, shift_r} : '0;
       GRP_NEXT0: reg_rdata = target0;
       GRP_NEXT1: reg_rdata = target1;
       default: begin
@@ -540,19 +548,19 @@ module odc_sync
 
 `ifndef SYNTHESIS
   if (!SYNC1_EN) begin : g_assert_no_sync1
-    sync1_off_when_removed :
+    a_sync1_off_when_removed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_sync1 && (o_sync1_fine == 4'h0) && !o_seq_req[1]);
+      !o_sync1 && (o_sync1_fine == '0) && !o_seq_req[1]);
   end
 
-  base_follows_sync1 :
+  a_base_follows_sync1 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load1 && !start1 |-> sync1_on_r && base_valid_r && !first1_r);
 
-  sync1_starts_with_sync0 :
+  a_sync1_starts_with_sync0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start1 |-> activate);
 
-  one_pending_update :
+  a_one_pending_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_update |-> edge0 && run0);
 `endif
 
