@@ -3,35 +3,43 @@
 module odc_dgram
   import odc_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_sof,
-    input  logic                          i_dg_valid,
-    input  logic      [             11:0] i_dg_addr,
-    input  logic                          i_dg_read,
-    input  logic                          i_dg_write,
-    input  logic      [              7:0] i_dg_wdata,
-    output logic      [              7:0] o_dg_rdata,
-    output logic                          o_dg_rvalid,
-    input  logic                          i_dg_frame_end,
-    input  logic                          i_dg_frame_ok,
-    input  ctrl_t                         i_ctrl,
-    input  logic                          i_step,
-    input  reg_req_t                      i_reg_req,
-    output reg_rsp_t                      o_reg_rsp,
-    output reg_req_t                      o_dg_req,
-    input  logic      [             63:0] i_dg_rdata,
-    output logic                          o_seq_req,
-    input  logic                          i_seq_gnt,
-    output seq_opnd_t                     o_seq_opnd,
-    input  seq_res_t                      i_seq_res,
-    output logic      [             31:0] o_delay,
-    output logic      [             63:0] o_offset,
-    output logic                          o_tdiff_valid,
-    output logic      [             31:0] o_tdiff,
-    output logic                          o_irq_tdiff,
-    output logic                          o_irq_err
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_sof,
+    input  logic                 i_dg_valid,
+    input  logic      [    11:0] i_dg_addr,
+    input  logic                 i_dg_read,
+    input  logic                 i_dg_write,
+    input  logic      [     7:0] i_dg_wdata,
+    output logic      [     7:0] o_dg_rdata,
+    output logic                 o_dg_rvalid,
+    input  logic                 i_dg_frame_end,
+    input  logic                 i_dg_frame_ok,
+    input  ctrl_t                i_ctrl,
+    input  logic                 i_step,
+    input  reg_req_t             i_reg_req,
+    output reg_rsp_t             o_reg_rsp,
+    output reg_req_t             o_dg_req,
+    input  logic      [    63:0] i_dg_rdata,
+    output logic                 o_seq_req,
+    input  logic                 i_seq_gnt,
+    output seq_opnd_t            o_seq_opnd,
+    input  seq_res_t             i_seq_res,
+    output logic      [    31:0] o_delay,
+    output logic      [NS_W-1:0] o_offset,
+    output logic                 o_tdiff_valid,
+    output logic      [    31:0] o_tdiff,
+    output logic                 o_irq_tdiff,
+    output logic                 o_irq_err
 );
+
+  // Bytes, words and lanes
+  localparam int BYTE_W = 8;
+  localparam int WORD_W = 32;
+  localparam int WORD_BYTES = WORD_W / BYTE_W;
+  localparam int NS_BYTES = NS_W / BYTE_W;
+  localparam int LANE_W = $clog2(NS_BYTES);
+  localparam int WORD_LANE_W = $clog2(WORD_BYTES);
 
   localparam int COUNT_W = 16;
   localparam int SPACE_W = 6;
@@ -41,12 +49,15 @@ module odc_dgram
   localparam logic [11:3] GROUP_DELAY = REG_DELAY[11:3];
   localparam logic [11:3] GROUP_OFFSET = REG_OFFSET_LO[11:3];
   localparam logic [11:3] GROUP_STATUS = REG_DG_STATUS[11:3];
-  localparam logic [7:0] HALF_NS = 8'h80;
+  localparam logic [TS_FRAC_W-1:0] HALF_NS = {1'b1, (TS_FRAC_W - 1)'(0)};
+  localparam logic [NS_BYTES-1:0] FOUR_BYTES = NS_BYTES'({WORD_BYTES{1'b1}});
 
   // Kinds of shared-path write
-  localparam logic [1:0] REQ_BYTE = 2'd0;
-  localparam logic [1:0] REQ_DELAY = 2'd1;
-  localparam logic [1:0] REQ_OFFSET = 2'd2;
+  typedef enum logic [1:0] {
+    REQ_BYTE,
+    REQ_DELAY,
+    REQ_OFFSET
+  } req_kind_e;
 
   // DG_STATUS fields
   localparam int ST_NOT_READY = 0;
@@ -67,69 +78,140 @@ module odc_dgram
   } rd_kind_e;
 
   typedef struct packed {
-    logic       valid;
-    rd_kind_e   kind;
-    logic [2:0] lane;
+    logic              valid;
+    rd_kind_e          kind;
+    logic [LANE_W-1:0] lane;
   } rd_stage_t;
 
   // Frame context
-  logic                    frame_open_r;
-  logic                    frame_job_r;
-  logic                    no_time_r;
-  logic                    comp_valid_r;
-  logic      [   TS_W-1:0] comp_r;
-  logic                    stale_r;
-  logic      [SPACE_W-1:0] since_sof_r;
-  logic      [SPACE_W-1:0] since_end_r;
+  logic                       frame_open_r;
+  logic                       frame_job_r;
+  logic                       no_time_r;
+  logic                       comp_valid_r;
+  logic      [      TS_W-1:0] comp_r;
+  logic                       stale_r;
+  logic      [   SPACE_W-1:0] since_sof_r;
+  logic      [   SPACE_W-1:0] since_end_r;
 
   // Collected and staged bytes
-  logic      [       63:0] ref_ns_r;
-  logic      [        7:0] ref_mask_r;
-  logic      [       31:0] stage_delay_r;
-  logic      [        3:0] stage_delay_mask_r;
-  logic      [       63:0] stage_offset_r;
-  logic      [        7:0] stage_offset_mask_r;
-  logic                    delay_wait_r;
-  logic                    offset_wait_r;
+  logic      [      NS_W-1:0] ref_ns_r;
+  logic      [  NS_BYTES-1:0] ref_mask_r;
+  logic      [    WORD_W-1:0] stage_delay_r;
+  logic      [WORD_BYTES-1:0] stage_delay_mask_r;
+  logic      [      NS_W-1:0] stage_offset_r;
+  logic      [  NS_BYTES-1:0] stage_offset_mask_r;
+  logic                       delay_wait_r;
+  logic                       offset_wait_r;
 
   // Read pipeline and snapshot
-  rd_stage_t               stage1_r;
-  rd_stage_t               stage2_r;
-  rd_stage_t               stage3_r;
-  logic      [       11:3] snap_group_r;
-  logic                    snap_valid_r;
-  logic                    rvalid_r;
-  logic      [        7:0] rdata_r;
-  logic                    req_rd_r;
-  logic                    req_wr_r;
-  logic      [        1:0] req_kind_r;
-  logic      [       11:2] req_addr_r;
-  logic      [        7:0] req_byte_r;
-  logic      [        2:0] req_lane_r;
+  rd_stage_t                  stage1_r;
+  rd_stage_t                  stage2_r;
+  rd_stage_t                  stage3_r;
+  logic      [          11:3] snap_group_r;
+  logic                       snap_valid_r;
+  logic                       rvalid_r;
+  logic      [    BYTE_W-1:0] rdata_r;
+  logic                       req_rd_r;
+  logic                       req_wr_r;
+  req_kind_e                  req_kind_r;
+  logic      [          11:2] req_addr_r;
+  logic      [    BYTE_W-1:0] req_byte_r;
+  logic      [    LANE_W-1:0] req_lane_r;
 
   // Time difference job, its result held in comp_r until delivery
-  logic                    tdiff_req_r;
-  logic                    tdiff_run_r;
-  logic                    tdiff_wait_r;
-  logic                    tdiff_held_r;
-  logic                    tdiff_stale_r;
-  logic                    tdiff_range_r;
-  logic                    tdiff_four_r;
+  logic                       tdiff_req_r;
+  logic                       tdiff_run_r;
+  logic                       tdiff_wait_r;
+  logic                       tdiff_held_r;
+  logic                       tdiff_stale_r;
+  logic                       tdiff_range_r;
+  logic                       tdiff_four_r;
 
   // Registers
-  logic      [       31:0] delay_r;
-  logic      [       63:0] offset_r;
-  logic      [       31:0] time_diff_r;
-  logic      [   ST_W-1:0] status_r;
-  logic      [COUNT_W-1:0] ignored_r;
-  logic                    irq_err_r;
+  logic      [    WORD_W-1:0] delay_r;
+  logic      [      NS_W-1:0] offset_r;
+  logic      [    WORD_W-1:0] time_diff_r;
+  logic      [      ST_W-1:0] status_r;
+  logic      [   COUNT_W-1:0] ignored_r;
+  logic                       irq_err_r;
 
   // Sequencer results
-  logic                    res_frame;
-  logic                    res_frame_last;
-  logic                    res_comp;
-  logic                    res_tdiff;
-  logic      [       31:0] res_saturated;
+  logic                       res_frame;
+  logic                       res_frame_last;
+  logic                       res_comp;
+  logic                       res_tdiff;
+  logic      [    WORD_W-1:0] res_saturated;
+
+  // Frame events
+  logic                       sof_take;
+  logic                       sof_abort;
+  logic                       sof_early;
+  logic                       sof_no_time;
+  logic                       end_take;
+  logic                       end_good;
+  logic                       end_early;
+
+  // Byte decode
+  logic      [    LANE_W-1:0] lane;
+  logic      [          11:3] byte_group;
+  logic                       byte_take;
+  logic                       byte_early;
+  logic                       byte_rd;
+  logic                       byte_wr;
+  logic                       is_time;
+  logic                       is_delay;
+  logic                       is_offset;
+  logic                       is_arm;
+  logic                       rd_time;
+  logic                       rd_snap_new;
+  logic                       rd_snap_old;
+  logic                       wr_time;
+  logic                       wr_delay;
+  logic                       wr_offset;
+  logic                       wr_arm;
+  logic                       wr_ignored;
+
+  // Inserted time byte
+  logic                       time_late;
+  logic      [    BYTE_W-1:0] time_byte;
+
+  // Reference write
+  logic      [  NS_BYTES-1:0] ref_mask_end;
+  logic                       ref_four;
+  logic                       ref_eight;
+  logic                       ref_partial;
+  logic                       tdiff_start;
+  logic                       tdiff_lost;
+  logic                       tdiff_stale;
+  logic                       tdiff_busy;
+
+  // Difference delivery
+  logic                       tdiff_due;
+  logic                       tdiff_keep;
+  logic                       tdiff_raise;
+  logic                       tdiff_too_late;
+  logic                       tdiff_step_drop;
+  logic                       tdiff_sof_drop;
+
+  // Errors and register access
+  logic      [      ST_W-1:0] err_set;
+  logic                       unused_inputs;
+  logic      [          11:3] group;
+  logic                       reg_wr;
+  logic      [      ST_W-1:0] status_clear;
+  logic                       ignored_clear;
+
+  // Read pipeline input and shared-path requests
+  rd_stage_t                  stage_in;
+  logic                       byte_access;
+  logic                       delay_due;
+  logic                       offset_due;
+  logic                       req_rd_nxt;
+  logic                       req_wr_nxt;
+  req_kind_e                  req_kind_nxt;
+  logic      [          11:2] req_addr_nxt;
+
+  // Decode sequencer results
   assign res_frame      = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
   assign res_frame_last = res_frame && i_seq_res.last;
   assign res_comp       = res_frame && i_seq_res.sel == 2'd1 && !no_time_r;
@@ -137,98 +219,62 @@ module odc_dgram
 
   // Saturate the difference to {ns[23:0], frac[7:0]}
   always_comb begin
-    if (!i_seq_res.flag[0]) res_saturated = i_seq_res.value[31:0];
-    else if (i_seq_res.value[TS_W-1]) res_saturated = 32'h8000_0000;
-    else res_saturated = 32'h7FFF_FFFF;
+    if (!i_seq_res.flag[0]) begin
+      res_saturated = i_seq_res.value[WORD_W-1:0];
+    end else if (i_seq_res.value[TS_W-1]) begin
+      res_saturated = {1'b1, (WORD_W - 1)'(0)};
+    end else begin
+      res_saturated = {1'b0, {(WORD_W - 1) {1'b1}}};
+    end
   end
 
-  // Frame events
-  logic sof_take;
-  logic sof_abort;
-  logic sof_early;
-  logic sof_no_time;
-  logic end_take;
-  logic end_good;
-  logic end_early;
-  assign sof_take    = i_sof;
-  assign sof_abort   = i_sof && frame_open_r;
-  assign sof_early   = i_sof && since_end_r < SPACE_MIN;
+  // Decode frame events
+  assign sof_take = i_sof;
+  assign sof_abort = i_sof && frame_open_r;
+  assign sof_early = i_sof && since_end_r < SPACE_MIN;
   assign sof_no_time = i_sof && frame_job_r && !res_frame_last;
-  assign end_take    = i_dg_frame_end && frame_open_r && !i_sof;
-  assign end_good    = end_take && i_dg_frame_ok;
-  assign end_early   = end_take && since_sof_r < SPACE_MIN;
+  assign end_take = i_dg_frame_end && frame_open_r && !i_sof;
+  assign end_good = end_take && i_dg_frame_ok;
+  assign end_early = end_take && since_sof_r < SPACE_MIN;
 
-  // Byte decode
-  logic [2:0] lane;
-  logic [11:3] byte_group;
-  logic byte_take;
-  logic byte_early;
-  logic byte_rd;
-  logic byte_wr;
-  logic is_time;
-  logic is_delay;
-  logic is_offset;
-  logic is_arm;
-  logic rd_time;
-  logic rd_snap_new;
-  logic rd_snap_old;
-  logic wr_time;
-  logic wr_delay;
-  logic wr_offset;
-  logic wr_arm;
-  logic wr_ignored;
-  assign lane        = i_dg_addr[2:0];
-  assign byte_group  = i_dg_addr[11:3];
-  assign byte_take   = i_dg_valid && frame_open_r;
-  assign byte_early  = byte_take && (since_sof_r < SPACE_MIN || i_sof);
-  assign byte_rd     = byte_take && i_dg_read;
-  assign byte_wr     = byte_take && i_dg_write;
-  assign is_time     = byte_group == GROUP_TIME;
-  assign is_delay    = i_dg_addr[11:2] == REG_DELAY[11:2];
-  assign is_offset   = byte_group == GROUP_OFFSET;
-  assign is_arm      = i_dg_addr[11:2] == REG_RX_ARM[11:2];
-  assign rd_time     = byte_rd && is_time;
+  // Decode the byte
+  assign lane = i_dg_addr[LANE_W-1:0];
+  assign byte_group = i_dg_addr[11:3];
+  assign byte_take = i_dg_valid && frame_open_r;
+  assign byte_early = byte_take && (since_sof_r < SPACE_MIN || i_sof);
+  assign byte_rd = byte_take && i_dg_read;
+  assign byte_wr = byte_take && i_dg_write;
+  assign is_time = byte_group == GROUP_TIME;
+  assign is_delay = i_dg_addr[11:2] == REG_DELAY[11:2];
+  assign is_offset = byte_group == GROUP_OFFSET;
+  assign is_arm = i_dg_addr[11:2] == REG_RX_ARM[11:2];
+  assign rd_time = byte_rd && is_time;
   assign rd_snap_old = byte_rd && !is_time && snap_valid_r && snap_group_r == byte_group;
   assign rd_snap_new = byte_rd && !is_time && !rd_snap_old;
-  assign wr_time     = byte_wr && is_time;
-  assign wr_delay    = byte_wr && is_delay;
-  assign wr_offset   = byte_wr && is_offset;
-  assign wr_arm      = byte_wr && is_arm;
-  assign wr_ignored  = byte_wr && !is_time && !is_delay && !is_offset && !is_arm;
+  assign wr_time = byte_wr && is_time;
+  assign wr_delay = byte_wr && is_delay;
+  assign wr_offset = byte_wr && is_offset;
+  assign wr_arm = byte_wr && is_arm;
+  assign wr_ignored = byte_wr && !is_time && !is_delay && !is_offset && !is_arm;
 
   // Inserted time byte, taken late in the pipeline to leave the frame job more time
-  logic       time_late;
-  logic [7:0] time_byte;
   assign time_late = stage3_r.valid && stage3_r.kind == RD_TIME && !comp_valid_r;
-  assign time_byte = comp_valid_r ? comp_r[TS_FRAC_W+8*stage3_r.lane+:8] : 8'h00;
+  assign time_byte = comp_valid_r ? comp_r[TS_FRAC_W+BYTE_W*stage3_r.lane+:BYTE_W] : '0;
 
   // Reference write at the frame end, with a byte of the same clock
-  logic [7:0] ref_mask_end;
-  logic ref_four;
-  logic ref_eight;
-  logic ref_partial;
-  logic tdiff_start;
-  logic tdiff_lost;
-  logic tdiff_stale;
-  logic tdiff_busy;
   assign tdiff_busy = tdiff_wait_r || tdiff_req_r || tdiff_run_r;
-  assign ref_mask_end = wr_time ? ref_mask_r | (8'h01 << lane) : ref_mask_r;
-  assign ref_four = ref_mask_end == 8'h0F;
-  assign ref_eight = ref_mask_end == 8'hFF;
+  assign ref_mask_end = wr_time ? ref_mask_r | (NS_BYTES'(1) << lane) : ref_mask_r;
+  assign ref_four = ref_mask_end == FOUR_BYTES;
+  assign ref_eight = ref_mask_end == '1;
   assign ref_partial = end_good && !ref_four && !ref_eight && |ref_mask_end;
   assign tdiff_stale = end_good && (ref_four || ref_eight) && (stale_r || i_step);
-  assign tdiff_lost  = end_good && (ref_four || ref_eight) && !tdiff_stale && (!comp_valid_r || tdiff_busy);
+  assign tdiff_lost = end_good && (ref_four || ref_eight) && !tdiff_stale &&
+                      (!comp_valid_r || tdiff_busy);
   assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost;
 
   // Deliver the difference in the fixed clock after the frame end. A frame
   // end that could restart since_end_r before then needs a start of frame
   // that drops the waiting difference first, so the counter can be shared.
-  logic tdiff_due;
-  logic tdiff_keep;
-  logic tdiff_raise;
-  logic tdiff_too_late;
-  logic tdiff_step_drop;
-  logic tdiff_sof_drop;
   assign tdiff_due = tdiff_wait_r && since_end_r == DELIVER_AT;
   assign tdiff_keep = res_tdiff && tdiff_wait_r && !tdiff_held_r && !tdiff_due;
   assign tdiff_step_drop = tdiff_due && tdiff_held_r && (tdiff_stale_r || i_step);
@@ -236,8 +282,7 @@ module odc_dgram
   assign tdiff_raise = tdiff_due && tdiff_held_r && !tdiff_stale_r && !i_step;
   assign tdiff_sof_drop = tdiff_wait_r && sof_early;
 
-  // Error events
-  logic [ST_W-1:0] err_set;
+  // Collect error events
   always_comb begin
     err_set = '0;
     err_set[ST_NOT_READY] = time_late || (tdiff_lost && !comp_valid_r);
@@ -252,21 +297,19 @@ module odc_dgram
   end
 
   // Reads have no side effects, all writers are treated alike and the servo enable is not needed
-  logic unused_inputs;
   assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg, i_ctrl.servo_en};
 
-  // Register access decode
-  logic [    11:3] group;
-  logic            reg_wr;
-  logic [ST_W-1:0] status_clear;
-  logic            ignored_clear;
-  assign group  = i_reg_req.addr[11:3];
+  // Decode register access
+  assign group = i_reg_req.addr[11:3];
   assign reg_wr = i_reg_req.wr;
+
   always_comb begin
     status_clear = '0;
-    if (reg_wr && group == GROUP_STATUS && i_reg_req.wstrb[0])
+    if (reg_wr && group == GROUP_STATUS && i_reg_req.wstrb[0]) begin
       status_clear = i_reg_req.wdata[ST_W-1:0];
+    end
   end
+
   assign ignored_clear = reg_wr && group == GROUP_STATUS && |i_reg_req.wstrb[7:4];
 
   // Frame context and spacing counters
@@ -284,19 +327,35 @@ module odc_dgram
       stage_offset_mask_r <= '0;
       snap_valid_r        <= 1'b0;
     end else begin
-      if (since_sof_r != '1) since_sof_r <= since_sof_r + 1'b1;
-      if (since_end_r != '1) since_end_r <= since_end_r + 1'b1;
+      if (since_sof_r != '1) begin
+        since_sof_r <= since_sof_r + 1'b1;
+      end
+      if (since_end_r != '1) begin
+        since_end_r <= since_end_r + 1'b1;
+      end
       stale_r <= stale_r || i_step;
-      if (res_frame_last) frame_job_r <= 1'b0;
-      if (res_comp) comp_valid_r <= 1'b1;
+      if (res_frame_last) begin
+        frame_job_r <= 1'b0;
+      end
+      if (res_comp) begin
+        comp_valid_r <= 1'b1;
+      end
 
       // Collect written bytes
-      if (wr_time) ref_mask_r[lane] <= 1'b1;
-      if (wr_delay) stage_delay_mask_r[lane[1:0]] <= 1'b1;
-      if (wr_offset) stage_offset_mask_r[lane] <= 1'b1;
+      if (wr_time) begin
+        ref_mask_r[lane] <= 1'b1;
+      end
+      if (wr_delay) begin
+        stage_delay_mask_r[lane[WORD_LANE_W-1:0]] <= 1'b1;
+      end
+      if (wr_offset) begin
+        stage_offset_mask_r[lane] <= 1'b1;
+      end
 
       // Track the group held in the snapshot
-      if (rd_snap_new) snap_valid_r <= 1'b1;
+      if (rd_snap_new) begin
+        snap_valid_r <= 1'b1;
+      end
 
       // Close the frame
       if (end_take) begin
@@ -322,22 +381,35 @@ module odc_dgram
 
   // Frame data, qualified by the flags above
   always_ff @(posedge i_clk) begin
-    if (res_comp) comp_r <= i_seq_res.value;
-    if (tdiff_keep) comp_r[31:0] <= res_saturated;
-    if (tdiff_keep) tdiff_range_r <= i_seq_res.flag[0];
-    if (wr_time) ref_ns_r[8*lane+:8] <= i_dg_wdata;
-    if (wr_delay) stage_delay_r[8*lane[1:0]+:8] <= i_dg_wdata;
-    if (wr_offset) stage_offset_r[8*lane+:8] <= i_dg_wdata;
-    if (rd_snap_new) snap_group_r <= byte_group;
-    if (end_good) tdiff_four_r <= ref_four;
+    if (res_comp) begin
+      comp_r <= i_seq_res.value;
+    end
+    if (tdiff_keep) begin
+      comp_r[WORD_W-1:0] <= res_saturated;
+      tdiff_range_r      <= i_seq_res.flag[0];
+    end
+    if (wr_time) begin
+      ref_ns_r[BYTE_W*lane+:BYTE_W] <= i_dg_wdata;
+    end
+    if (wr_delay) begin
+      stage_delay_r[BYTE_W*lane[WORD_LANE_W-1:0]+:BYTE_W] <= i_dg_wdata;
+    end
+    if (wr_offset) begin
+      stage_offset_r[BYTE_W*lane+:BYTE_W] <= i_dg_wdata;
+    end
+    if (rd_snap_new) begin
+      snap_group_r <= byte_group;
+    end
+    if (end_good) begin
+      tdiff_four_r <= ref_four;
+    end
   end
 
   // Read pipeline
-  rd_stage_t stage_in;
   always_comb begin
     stage_in.valid = i_dg_valid && i_dg_read;
     stage_in.kind  = rd_time ? RD_TIME : (rd_snap_new || rd_snap_old) ? RD_SNAP : RD_ZERO;
-    stage_in.lane = lane;
+    stage_in.lane  = lane;
   end
 
   always_ff @(posedge i_clk) begin
@@ -353,24 +425,16 @@ module odc_dgram
       stage3_r <= stage2_r;
       rvalid_r <= stage3_r.valid;
       case (stage3_r.kind)
-        RD_SNAP: rdata_r <= i_dg_rdata[8*stage3_r.lane+:8];
+        RD_SNAP: rdata_r <= i_dg_rdata[BYTE_W*stage3_r.lane+:BYTE_W];
         RD_TIME: rdata_r <= time_byte;
-        default: rdata_r <= 8'h00;
+        default: rdata_r <= '0;
       endcase
-      if (!stage3_r.valid) rdata_r <= '0;
     end
   end
 
   // Shared-path accesses: reads and arm writes at their byte, commits after a good end.
   // A byte in the clock of the frame end takes the path first, and the commits
   // wait one clock each behind it.
-  logic        byte_access;
-  logic        delay_due;
-  logic        offset_due;
-  logic        req_rd_nxt;
-  logic        req_wr_nxt;
-  logic [ 1:0] req_kind_nxt;
-  logic [11:2] req_addr_nxt;
   assign byte_access = rd_snap_new || wr_arm;
   assign delay_due   = (end_good && (|stage_delay_mask_r || wr_delay)) || delay_wait_r;
   assign offset_due  = (end_good && (|stage_offset_mask_r || wr_offset)) || offset_wait_r;
@@ -426,15 +490,15 @@ module odc_dgram
     o_dg_req.addr = req_addr_r;
     case (req_kind_r)
       REQ_DELAY: begin
-        o_dg_req.wdata = {32'b0, stage_delay_r};
-        o_dg_req.wstrb = {4'b0, stage_delay_mask_r};
+        o_dg_req.wdata = {WORD_W'(0), stage_delay_r};
+        o_dg_req.wstrb = {WORD_BYTES'(0), stage_delay_mask_r};
       end
       REQ_OFFSET: begin
         o_dg_req.wdata = stage_offset_r;
         o_dg_req.wstrb = stage_offset_mask_r;
       end
       default: begin
-        o_dg_req.wdata = {8{req_byte_r}};
+        o_dg_req.wdata = {NS_BYTES{req_byte_r}};
         o_dg_req.wstrb[req_lane_r] = req_wr_r;
       end
     endcase
@@ -454,8 +518,12 @@ module odc_dgram
         tdiff_req_r <= 1'b0;
         tdiff_run_r <= 1'b1;
       end
-      if (res_tdiff) tdiff_run_r <= 1'b0;
-      if (tdiff_keep) tdiff_held_r <= 1'b1;
+      if (res_tdiff) begin
+        tdiff_run_r <= 1'b0;
+      end
+      if (tdiff_keep) begin
+        tdiff_held_r <= 1'b1;
+      end
       if (tdiff_due || tdiff_sof_drop) begin
         tdiff_wait_r <= 1'b0;
         tdiff_held_r <= 1'b0;
@@ -481,22 +549,26 @@ module odc_dgram
   // Owned registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      delay_r      <= '0;
-      offset_r     <= '0;
-      time_diff_r  <= '0;
-      status_r     <= '0;
-      ignored_r    <= '0;
-      irq_err_r    <= 1'b0;
+      delay_r     <= '0;
+      offset_r    <= '0;
+      time_diff_r <= '0;
+      status_r    <= '0;
+      ignored_r   <= '0;
+      irq_err_r   <= 1'b0;
     end else begin
       // Host and committed datagram writes
       if (reg_wr && group == GROUP_DELAY) begin
-        for (int b = 0; b < 4; b++) begin
-          if (i_reg_req.wstrb[b]) delay_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+        for (int b = 0; b < WORD_BYTES; b++) begin
+          if (i_reg_req.wstrb[b]) begin
+            delay_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[BYTE_W*b+:BYTE_W];
+          end
         end
       end
       if (reg_wr && group == GROUP_OFFSET) begin
-        for (int b = 0; b < 8; b++) begin
-          if (i_reg_req.wstrb[b]) offset_r[8*b+:8] <= i_reg_req.wdata[8*b+:8];
+        for (int b = 0; b < NS_BYTES; b++) begin
+          if (i_reg_req.wstrb[b]) begin
+            offset_r[BYTE_W*b+:BYTE_W] <= i_reg_req.wdata[BYTE_W*b+:BYTE_W];
+          end
         end
       end
 
@@ -504,15 +576,22 @@ module odc_dgram
       status_r <= (status_r & ~status_clear) | err_set;
 
       // Ignored-write count saturates, a host write to it clears it first
-      if (ignored_clear) ignored_r <= '0;
+      if (ignored_clear) begin
+        ignored_r <= '0;
+      end
       if (wr_ignored) begin
-        if (ignored_clear) ignored_r <= COUNT_W'(1);
-        else if (ignored_r != '1) ignored_r <= ignored_r + 1'b1;
+        if (ignored_clear) begin
+          ignored_r <= COUNT_W'(1);
+        end else if (ignored_r != '1) begin
+          ignored_r <= ignored_r + 1'b1;
+        end
       end
 
       // New time difference
       irq_err_r <= |err_set;
-      if (tdiff_raise) time_diff_r <= comp_r[31:0];
+      if (tdiff_raise) begin
+        time_diff_r <= comp_r[WORD_W-1:0];
+      end
     end
   end
 
@@ -530,7 +609,7 @@ module odc_dgram
       end
       GROUP_STATUS: begin
         o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {{(32 - COUNT_W) {1'b0}}, ignored_r, {(32 - ST_W) {1'b0}}, status_r};
+        o_reg_rsp.rdata = {(WORD_W - COUNT_W)'(0), ignored_r, (WORD_W - ST_W)'(0), status_r};
       end
       default: o_reg_rsp = '0;
     endcase
@@ -541,7 +620,7 @@ module odc_dgram
   assign o_delay       = delay_r;
   assign o_offset      = offset_r;
   assign o_tdiff_valid = tdiff_raise && !i_ctrl.reference && i_rst_n;
-  assign o_tdiff       = comp_r[31:0];
+  assign o_tdiff       = comp_r[WORD_W-1:0];
   assign o_irq_tdiff   = tdiff_raise;
   assign o_irq_err     = irq_err_r;
 
@@ -572,11 +651,16 @@ module odc_dgram
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_time |-> ##DG_RD_LATENCY o_dg_rdata == ($past(
       comp_valid_r
-  ) ? 8'($past(
+  ) ? BYTE_W'($past(
       comp_r
-  ) >> (TS_FRAC_W + 8 * $past(
+  ) >> (TS_FRAC_W + BYTE_W * $past(
       lane, DG_RD_LATENCY
-  ))) : 8'h00));
+  ))) : BYTE_W'(0)));
+
+  // A stage that holds no read leaves zero behind it
+  a_idle_stage_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !stage3_r.valid |-> stage3_r.kind == RD_ZERO);
 
   // Every commit of a good frame end reaches the path, behind at most one byte
   a_delay_commit :
@@ -584,19 +668,20 @@ module odc_dgram
     end_good && (|stage_delay_mask_r || wr_delay) |-> ##[1:2] req_wr_r && req_kind_r == REQ_DELAY);
   a_offset_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    end_good && (|stage_offset_mask_r || wr_offset) |-> ##[1:3] req_wr_r && req_kind_r == REQ_OFFSET);
+    end_good && (|stage_offset_mask_r || wr_offset) |->
+    ##[1:3] req_wr_r && req_kind_r == REQ_OFFSET);
   a_commit_wait_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     delay_wait_r || offset_wait_r |-> !byte_access);
 
   // One job at a time, held until its grant
   a_tdiff_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tdiff_req_r && !i_seq_gnt |=> tdiff_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tdiff_req_r && !i_seq_gnt |=> tdiff_req_r);
   a_tdiff_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tdiff_req_r && tdiff_run_r));
   a_tdiff_opnd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tdiff_req_r && !i_seq_gnt |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tdiff_req_r && !i_seq_gnt |=> $stable(
       o_seq_opnd
   ));
   a_gnt_only_on_req :
@@ -604,7 +689,8 @@ module odc_dgram
 
   // A difference is raised only in the fixed clock after the frame end
   a_tdiff_fixed_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_tdiff |-> since_end_r == DELIVER_AT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq_tdiff |-> since_end_r == DELIVER_AT);
 
   // Differences come at least 44 clocks apart, which the monitor relies on
   a_tdiff_apart :
@@ -613,8 +699,13 @@ module odc_dgram
 
   // The path holds the group of the last datagram read, which serves as the snapshot
   a_path_snapshot_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && !$past(req_rd_r, 2) |-> $stable(i_dg_rdata));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      req_rd_r, 2
+  ) |-> $stable(
+      i_dg_rdata
+  ));
 
   // A reference node never steers
   a_reference_quiet :
