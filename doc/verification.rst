@@ -187,19 +187,19 @@ checks it in the simulator.
    * - Property of ``coarse`` and ``fine``
      - Concurrent assertion
    * - No edge and code 0 in the clock after a step
-     - ``no_edge_in_step_clock``
+     - ``a_no_edge_in_step_clock``
    * - No stale compare after a step
-     - ``no_stale_rise``
+     - ``a_no_stale_rise``
    * - At most one output rise for each arming of the rise compare
-     - ``one_pulse_per_arming``
+     - ``a_one_pulse_per_arming``
    * - A rise compare hits only while armed
-     - ``one_rise_per_target``
+     - ``a_one_rise_per_target``
    * - Without fine codes, the rise in the first clock at or past the target
-     - ``rise_at_first_edge_past_target``
+     - ``a_rise_at_first_edge_past_target``
    * - With fine codes, the hit 479 to 959 units ahead of the target
-     - ``rise_hit_one_tick_ahead``
+     - ``a_rise_hit_one_tick_ahead``
    * - An armed target inside the compare window
-     - ``armed_inside_window``
+     - ``a_armed_inside_window``
 
 ``coarse`` and ``fine`` are bounded at 20 clocks, and the bound does not
 cover a whole SYNC cycle. From reset, the harness loads a target, the

@@ -27,7 +27,7 @@ module odc_sync_chan
     output seq_opnd_t               o_opnd,
     input  seq_res_t                i_res,
     output logic                    o_sync,
-    output logic      [        3:0] o_fine,
+    output logic      [ CODE_W-1:0] o_fine,
     output logic                    o_running,
     output logic                    o_free,
     output logic                    o_idle,
@@ -39,13 +39,20 @@ module odc_sync_chan
     output logic      [   NS_W-1:0] o_target
 );
 
-  // Compare offset in window units (2^-12 ns). With fine codes the compare
-  // runs one clock ahead and opens 16 steps early, so the placement stage
-  // sees the target between one and two ticks ahead of the sampled time.
+  // Compare window, ns bits and a fraction of 2^-12 ns
   localparam int WIN_W = 32;
-  localparam logic [WIN_W-1:0] CMP_OFS = FINE_EN ? WIN_W'(15360) : WIN_W'(1);
-  localparam int POS_W = 9;
-  localparam logic [POS_W-1:0] POS_OFS = POS_W'(450);
+  localparam int WIN_FRAC_W = WIN_W - SYNC_WINDOW_NS_W;
+  localparam int WIN_PAD_W = WIN_FRAC_W - TS_FRAC_W;
+  localparam int POS_W = 1 + TS_FRAC_W;
+
+  // Compare offset in window units. With fine codes the compare runs one
+  // clock ahead and opens 16 steps early, so the placement stage sees the
+  // target between one and two ticks ahead of the sampled time.
+  localparam int CMP_STEPS = 32;
+  localparam int POS_STEPS = 15;
+  localparam logic [WIN_W-1:0] CMP_OFS =
+      FINE_EN ? WIN_W'((CMP_STEPS * FINE_STEP_TS) << WIN_PAD_W) : WIN_W'(1);
+  localparam logic [POS_W-1:0] POS_OFS = POS_W'(POS_STEPS * FINE_STEP_TS);
 
   typedef enum logic [2:0] {
     TGT_NONE,
@@ -61,105 +68,107 @@ module odc_sync_chan
   } kind_e;
 
   // Control state
-  logic              run_r;
-  logic              run_nxt;
-  tgt_e              tgt_r;
-  tgt_e              tgt_nxt;
-  logic              fall_armed_r;
-  logic              fall_armed_nxt;
-  logic              high_r;
-  logic              high_nxt;
+  logic               run_r;
+  logic               run_nxt;
+  tgt_e               tgt_r;
+  tgt_e               tgt_nxt;
+  logic               fall_armed_r;
+  logic               fall_armed_nxt;
+  logic               high_r;
+  logic               high_nxt;
 
   // Job state
-  logic              need_r;
-  logic              need_nxt;
-  kind_e             kind_r;
-  kind_e             kind_nxt;
-  logic              req_r;
-  logic              req_nxt;
-  logic              busy_r;
-  logic              busy_nxt;
-  logic              discard_r;
-  logic              discard_nxt;
-  logic              stale_r;
-  logic              stale_nxt;
-  logic              fresh_r;
-  logic              fresh_nxt;
-  logic              step_check_r;
-  logic              step_check_nxt;
-  logic              report_r;
-  logic              report_nxt;
+  logic               need_r;
+  logic               need_nxt;
+  kind_e              kind_r;
+  kind_e              kind_nxt;
+  logic               req_r;
+  logic               req_nxt;
+  logic               busy_r;
+  logic               busy_nxt;
+  logic               discard_r;
+  logic               discard_nxt;
+  logic               stale_r;
+  logic               stale_nxt;
+  logic               fresh_r;
+  logic               fresh_nxt;
+  logic               step_check_r;
+  logic               step_check_nxt;
+  logic               report_r;
+  logic               report_nxt;
 
   // Targets and compare
-  logic  [ NS_W-1:0] target_r;
-  logic  [ NS_W-1:0] target_nxt;
-  ts_t               job_d_r;
-  ts_t               job_d_nxt;
-  logic  [WIN_W-1:0] fall_win_r;
-  logic  [WIN_W-1:0] fall_win_nxt;
-  logic  [POS_W-1:0] fall_pos_r;
-  logic  [POS_W-1:0] fall_pos_nxt;
-  logic  [WIN_W-1:0] cmp_win_r;
-  logic  [WIN_W-1:0] cmp_win_nxt;
-  logic  [POS_W-1:0] cmp_pos_r;
-  logic  [POS_W-1:0] cmp_pos_nxt;
-  logic              recheck_bit_r;
+  logic  [  NS_W-1:0] target_r;
+  logic  [  NS_W-1:0] target_nxt;
+  ts_t                job_d_r;
+  ts_t                job_d_nxt;
+  logic  [ WIN_W-1:0] fall_win_r;
+  logic  [ WIN_W-1:0] fall_win_nxt;
+  logic  [ POS_W-1:0] fall_pos_r;
+  logic  [ POS_W-1:0] fall_pos_nxt;
+  logic  [ WIN_W-1:0] cmp_win_r;
+  logic  [ WIN_W-1:0] cmp_win_nxt;
+  logic  [ POS_W-1:0] cmp_pos_r;
+  logic  [ POS_W-1:0] cmp_pos_nxt;
+  logic               recheck_bit_r;
 
   // Result decode
-  logic              res_mine;
-  logic              res_sel0;
-  logic              res_sel1;
-  logic              res_last;
-  logic  [WIN_W-1:0] res_win;
-  logic  [POS_W-1:0] res_pos;
-  logic              arm_fall;
-  logic  [WIN_W-1:0] arm_win;
-  logic  [POS_W-1:0] arm_pos;
-  logic              check_ok;
+  logic               res_mine;
+  logic               res_sel0;
+  logic               res_sel1;
+  logic               res_last;
+  logic  [ WIN_W-1:0] res_win;
+  logic  [ POS_W-1:0] res_pos;
+  logic  [ WIN_W-1:0] target_win;
+  logic               arm_fall;
+  logic  [ WIN_W-1:0] arm_win;
+  logic  [ POS_W-1:0] arm_pos;
+  logic               check_ok;
 
   // Compare
-  logic  [WIN_W-1:0] now_win;
-  logic              now_win_carry;
-  logic  [WIN_W-1:0] cmp_diff;
-  logic              cmp_armed;
-  logic              kill;
-  logic              hit;
-  logic              rise_hit;
-  logic              fall_hit;
-  logic              rise_out;
-  logic  [POS_W-1:0] now_pos;
-  logic  [POS_W-1:0] hit_pos;
-  logic              recheck;
+  logic  [ WIN_W-1:0] now_win;
+  logic               now_win_carry;
+  logic  [ WIN_W-1:0] cmp_diff;
+  logic               cmp_armed;
+  logic               kill;
+  logic               hit;
+  logic               rise_hit;
+  logic               fall_hit;
+  logic               rise_out;
+  logic  [ POS_W-1:0] now_pos;
+  logic  [ POS_W-1:0] hit_pos;
+  logic               recheck;
 
   // Events
-  logic              late;
-  logic              new_target;
-  logic              overrun;
-  logic              ack_drop;
+  logic               late;
+  logic               new_target;
+  logic               overrun;
+  logic               ack_drop;
 
   // Output pipeline
-  logic              edge_valid;
-  logic              edge_fall;
-  logic  [      3:0] edge_code;
-  logic              sync_r;
-  logic              sync_nxt;
-  logic  [      3:0] fine_r;
-  logic              rise_irq_r;
+  logic               edge_valid;
+  logic               edge_fall;
+  logic  [CODE_W-1:0] edge_code;
+  logic               sync_r;
+  logic               sync_nxt;
+  logic  [CODE_W-1:0] fine_r;
+  logic               rise_irq_r;
 
   // Decode results of this channel's job
   assign res_mine      = i_res.valid & (i_res.job == JOB);
   assign res_sel0      = res_mine & (i_res.sel == 2'd0) & ~discard_r;
   assign res_sel1      = res_mine & (i_res.sel == 2'd1) & ~discard_r;
   assign res_last      = res_mine & i_res.last;
-  assign res_win       = {i_res.value[27:0], 4'h0};
+  assign res_win       = {i_res.value[TS_FRAC_W+SYNC_WINDOW_NS_W-1:0], WIN_PAD_W'(0)};
   assign res_pos       = i_res.value[POS_W-1:0];
 
   // Form the compare value of the next arming. While a rise is armed the
   // next arming is its fall, so the choice depends on state alone and the
   // subtraction does not follow the compare.
+  assign target_win    = {target_r[SYNC_WINDOW_NS_W-1:0], WIN_FRAC_W'(0)};
   assign arm_fall      = tgt_r == TGT_ARMED;
-  assign arm_win       = (arm_fall ? fall_win_r : {target_r[19:0], 12'h000}) - CMP_OFS;
-  assign arm_pos       = (arm_fall ? fall_pos_r : {target_r[0], 8'h00}) - POS_OFS;
+  assign arm_win       = (arm_fall ? fall_win_r : target_win) - CMP_OFS;
+  assign arm_pos       = (arm_fall ? fall_pos_r : {target_r[0], TS_FRAC_W'(0)}) - POS_OFS;
 
   // A step in the clock of the result makes its check stale as well
   assign check_ok      = res_last & ~discard_r & ~stale_r & ~i_step;
@@ -167,8 +176,8 @@ module odc_sync_chan
 
   // Compare the window of the time with the armed value. The carry rounds
   // the time up to the window grid, so the hit means time > target - offset.
-  assign now_win       = {i_time.ns[19:0], i_time.frac[31:20]};
-  assign now_win_carry = FINE_EN ? |i_time.frac[19:0] : 1'b0;
+  assign now_win       = {i_time.ns[SYNC_WINDOW_NS_W-1:0], i_time.frac[FRAC_W-1-:WIN_FRAC_W]};
+  assign now_win_carry = FINE_EN ? |i_time.frac[FRAC_W-WIN_FRAC_W-1:0] : 1'b0;
   assign cmp_diff      = now_win + ~cmp_win_r + WIN_W'(now_win_carry);
   assign cmp_armed     = (tgt_r == TGT_ARMED) | fall_armed_r;
   assign kill          = i_step | i_stop | i_stop_keep_check | late;
@@ -178,7 +187,7 @@ module odc_sync_chan
   assign rise_out      = rise_hit & ~high_r;
 
   // Form the target position below the next edge, floor of 2^-8 ns
-  assign now_pos       = {i_time.ns[0], i_time.frac[31:24]};
+  assign now_pos       = {i_time.ns[0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
   assign hit_pos       = cmp_pos_r + ~now_pos + POS_W'(~|i_time.frac[23:0]);
 
   // Re-check a distant target when the window moves
@@ -414,9 +423,9 @@ module odc_sync_chan
   // Job operands
   always_comb begin
     o_opnd      = '0;
-    o_opnd.a    = {target_r, 8'h00};
-    o_opnd.b    = {32'h0, i_incr, 8'h00};
-    o_opnd.c    = {(NS_W - WIDTH_W)'(0), i_width, 8'h00};
+    o_opnd.a    = {target_r, TS_FRAC_W'(0)};
+    o_opnd.b    = {(NS_W - $bits(i_incr))'(0), i_incr, TS_FRAC_W'(0)};
+    o_opnd.c    = {(NS_W - WIDTH_W)'(0), i_width, TS_FRAC_W'(0)};
     o_opnd.d    = job_d_r;
     o_opnd.mode = {1'b0, kind_r == JOB_CHECK};
   end
@@ -425,15 +434,15 @@ module odc_sync_chan
 
   // Edge timing
   if (FINE_EN) begin : g_fine
-    logic             stage_valid_r;
-    logic             stage_fall_r;
-    logic [POS_W-1:0] stage_pos_r;
-    logic             defer_r;
-    logic             defer_fall_r;
-    logic             place_valid;
-    logic             place_defer;
-    logic [      3:0] place_code;
-    logic             place_fall;
+    logic              stage_valid_r;
+    logic              stage_fall_r;
+    logic [ POS_W-1:0] stage_pos_r;
+    logic              defer_r;
+    logic              defer_fall_r;
+    logic              place_valid;
+    logic              place_defer;
+    logic [CODE_W-1:0] place_code;
+    logic              place_fall;
 
     // Register the hit and its position
     always_ff @(posedge i_clk) begin
@@ -476,14 +485,14 @@ module odc_sync_chan
 
     assign edge_valid = place_valid | (defer_r & ~kill);
     assign edge_fall  = place_valid ? place_fall : defer_fall_r;
-    assign edge_code  = place_valid ? place_code : 4'h0;
+    assign edge_code  = place_valid ? place_code : '0;
   end else begin : g_coarse
     logic unused_pos;
 
     assign unused_pos = ^{hit_pos, cmp_pos_r};
     assign edge_valid = rise_out | fall_hit;
     assign edge_fall  = fall_hit;
-    assign edge_code  = 4'h0;
+    assign edge_code  = '0;
   end
 
   // Drive the output
@@ -500,11 +509,11 @@ module odc_sync_chan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sync_r     <= 1'b0;
-      fine_r     <= 4'h0;
+      fine_r     <= '0;
       rise_irq_r <= 1'b0;
     end else begin
       sync_r     <= sync_nxt;
-      fine_r     <= (edge_valid && !kill) ? edge_code : 4'h0;
+      fine_r     <= (edge_valid && !kill) ? edge_code : '0;
       rise_irq_r <= sync_nxt & ~sync_r;
     end
   end
@@ -522,6 +531,8 @@ module odc_sync_chan
   assign o_target     = target_r;
 
 `ifndef SYNTHESIS
+  localparam logic [NS_W-1:0] HALF_WINDOW_NS = NS_W'(1 << (SYNC_WINDOW_NS_W - 1));
+
   logic            sva_after_step_r;
   logic [NS_W-1:0] sva_since_target;
   logic [     1:0] sva_rises_r;
@@ -552,66 +563,67 @@ module odc_sync_chan
     end
   end
 
-  one_pulse_per_arming :
+  a_one_pulse_per_arming :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_rises_r <= 2'd1);
 
-  no_stale_rise :
+  a_no_stale_rise :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> !sva_after_step_r);
 
-  armed_inside_window :
+  a_armed_inside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tgt_r == TGT_ARMED) && !i_step |->
-    (sva_since_target < NS_W'(1 << 19)) || (-sva_since_target < NS_W'(1 << 19)));
+    (sva_since_target < HALF_WINDOW_NS) || (-sva_since_target < HALF_WINDOW_NS));
 
-  one_rise_per_target :
+  a_one_rise_per_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> (tgt_r == TGT_ARMED));
 
-  rise_needs_edge :
+  a_rise_needs_edge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !sync_r && sync_nxt |-> edge_valid && !edge_fall);
 
-  rise_out_needs_armed_compare :
+  a_rise_out_needs_armed_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rise_out |-> (tgt_r == TGT_ARMED) && !fall_armed_r && run_r);
 
-  no_edge_in_step_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> !o_sync && (o_fine == 4'h0));
+  a_no_edge_in_step_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> !o_sync && (o_fine == '0));
 
   if (FINE_EN) begin : g_assert_fine
     logic [TS_W-1:0] sva_distance;
 
-    assign sva_distance = {target_r, 8'h00} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
+    assign sva_distance = {target_r, TS_FRAC_W'(0)} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
                         - TS_W'(|i_time.frac[FRAC_W-TS_FRAC_W-1:0]);
 
-    rise_hit_one_tick_ahead :
+    a_rise_hit_one_tick_ahead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rise_hit |-> (sva_distance >= TS_W'(479)) && (sva_distance < TS_W'(960)));
+      rise_hit |-> (sva_distance >= TS_W'(TICK_TS - 1)) && (sva_distance < TS_W'(2 * TICK_TS)));
   end else begin : g_assert_exact
-    rise_at_first_edge_past_target :
+    a_rise_at_first_edge_past_target :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (tgt_r == TGT_ARMED) && !fall_armed_r && !kill |-> rise_hit == !sva_since_target[NS_W-1]);
   end
 
   if (!FINE_EN) begin : g_assert_coarse
-    codes_zero_without_fine :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fine == 4'h0);
+    a_codes_zero_without_fine :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fine == '0);
   end
 
   // A target beyond the window stays ahead by the re-check interval less four
   // sequencer budgets, so it is checked again long before the guard interval
-  localparam logic signed [NS_W-1:0] WAIT_AHEAD_NS = NS_W'((1 << SYNC_RECHECK_BIT) - 4 * SEQ_BUDGET);
+  localparam logic signed [NS_W-1:0] WAIT_AHEAD_NS =
+      NS_W'((1 << SYNC_RECHECK_BIT) - 4 * SEQ_BUDGET);
   logic signed [NS_W-1:0] sva_ahead;
 
   assign sva_ahead = target_r - i_time.ns;
 
-  wait_target_ahead :
+  a_wait_target_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tgt_r == TGT_WAIT) && !i_step |-> sva_ahead >= WAIT_AHEAD_NS);
 
-  request_held :
+  a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_gnt |=> req_r);
 
-  operands_held :
+  a_operands_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_r && !i_gnt && !discard_r && !i_stop |=> $stable(
       o_opnd.a
@@ -619,13 +631,13 @@ module odc_sync_chan
       o_opnd.d
   ));
 
-  grant_only_on_request :
+  a_grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> req_r);
 
-  single_armed_compare :
+  a_single_armed_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((tgt_r == TGT_ARMED) && fall_armed_r));
 
-  whole_ns_targets :
+  a_whole_ns_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_mine && (i_res.sel != 2'd2) |-> (i_res.value[TS_FRAC_W-1:0] == '0));
 `endif
