@@ -188,7 +188,7 @@ module odc_sync_chan
 
   // Form the target position below the next edge, floor of 2^-8 ns
   assign now_pos       = {i_time.ns[0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
-  assign hit_pos       = cmp_pos_r + ~now_pos + POS_W'(~|i_time.frac[23:0]);
+  assign hit_pos       = cmp_pos_r + ~now_pos + POS_W'(~|i_time.frac[FRAC_W-TS_FRAC_W-1:0]);
 
   // Re-check a distant target when the window moves
   always_ff @(posedge i_clk) begin
