@@ -53,7 +53,9 @@ module odc_cover
   localparam logic [31:0] RETURN_STEP_TS = 32'(500 * 256);
   localparam longint unsigned LONG_HOLDOVER_CLOCKS = 64'd8_333_334;
 
-  // Count clocks in holdover and keep the last applied difference
+  // Count clocks in holdover and keep the last applied difference. The
+  // return is registered, because a covergroup may sample after the edge has
+  // updated the registers it would compare.
   longint unsigned holdover_clocks;
   logic      [31:0] tdiff_abs;
   logic             long_return;
@@ -64,10 +66,9 @@ module odc_cover
     if (!i_rst_n || i_monitor_state != HOLDOVER) holdover_clocks <= 0;
     else holdover_clocks <= holdover_clocks + 1;
     if (i_tdiff_valid) tdiff_abs <= i_tdiff[31] ? -i_tdiff : i_tdiff;
+    long_return <= i_rst_n && (state_prev == HOLDOVER) && (i_monitor_state == ACQUIRE)
+        && (holdover_clocks >= LONG_HOLDOVER_CLOCKS) && (tdiff_abs >= RETURN_STEP_TS);
   end
-
-  assign long_return = (state_prev == HOLDOVER) && (i_monitor_state == ACQUIRE)
-      && (holdover_clocks >= LONG_HOLDOVER_CLOCKS) && (tdiff_abs >= RETURN_STEP_TS);
 
   // Any downstream port converted below port 0 in the low 32 bits
   logic port_wrap;
