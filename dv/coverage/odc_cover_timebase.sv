@@ -3,18 +3,32 @@
 module odc_cover_timebase (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_prepare,
     input logic i_land,
     input logic i_after_land,
     input logic i_lo_carry
 );
 
+  // Register each case, because a covergroup may sample after the edge has
+  // updated the registers it would compare. A request prepares its upper
+  // candidates in the clock before it lands.
+  logic lo_carry_prev;
+  logic prepare_on_carry;
+  logic land_on_carry;
+  logic after_land_on_carry;
+
+  always_ff @(posedge i_clk) begin
+    lo_carry_prev       <= i_lo_carry;
+    prepare_on_carry    <= i_rst_n && i_land && lo_carry_prev;
+    land_on_carry       <= i_rst_n && i_land && i_lo_carry;
+    after_land_on_carry <= i_rst_n && i_after_land && i_lo_carry;
+  end
+
   // Write requests around a carry of the low nanosecond word
   covergroup cg_carry @(posedge i_clk);
     option.per_instance = 0;
-    prepare: coverpoint i_lo_carry iff (i_rst_n && i_prepare) {bins on_carry = {1'b1};}
-    land: coverpoint i_lo_carry iff (i_rst_n && i_land) {bins on_carry = {1'b1};}
-    after_land: coverpoint i_lo_carry iff (i_rst_n && i_after_land) {bins on_carry = {1'b1};}
+    prepare: coverpoint prepare_on_carry {bins on_carry = {1'b1};}
+    land: coverpoint land_on_carry {bins on_carry = {1'b1};}
+    after_land: coverpoint after_land_on_carry {bins on_carry = {1'b1};}
   endgroup
 
   cg_carry carry_points = new();
@@ -25,7 +39,6 @@ endmodule
 bind odc_timebase odc_cover_timebase u_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_prepare   (stage_valid_r),
     .i_land      (land_r),
     .i_after_land(step_r),
     .i_lo_carry  (lo_carry)
