@@ -53,9 +53,7 @@ module odc_cover
   localparam logic [31:0] RETURN_STEP_TS = 32'(500 * 256);
   localparam longint unsigned LONG_HOLDOVER_CLOCKS = 64'd8_333_334;
 
-  // Count clocks in holdover and keep the last applied difference. The
-  // return is registered, because a covergroup may sample after the edge has
-  // updated the registers it would compare.
+  // Count clocks in holdover and keep the last applied difference
   longint unsigned holdover_clocks;
   logic      [31:0] tdiff_abs;
   logic             long_return;
@@ -84,44 +82,61 @@ module odc_cover
   assign ref_read_write = i_dg_valid && i_dg_read && i_dg_write && i_ctrl.reference
       && (i_dg_addr >= REG_SYSTIME_LO) && (i_dg_addr < REG_SYSTIME_HI + 12'd4);
 
+  // Each covergroup takes its values as sample() arguments, because Verilator
+  // 5.052 samples the signals of one instance for every instance of a module
+  // when a covergroup reads them itself
+
   // SYNC modes and the past-start rule
-  covergroup cg_sync @(posedge i_clk);
+  covergroup cg_sync with function sample (
+      logic active,
+      logic [1:0] mode,
+      logic sync0_pulse,
+      logic div_one,
+      logic sync1_pulse,
+      logic start_late
+  );
     option.per_instance = 0;
-    sync0_mode: coverpoint i_sync_mode iff (i_rst_n && i_sync0_pulse) {
+    sync0_mode: coverpoint mode iff (active && sync0_pulse) {
       bins cyclic = {MODE_CYCLIC};
       bins single = {MODE_SINGLE};
       bins ack = {MODE_ACK};
     }
-    sync1_kind: coverpoint (i_sync_div == 16'd1) iff (i_rst_n && i_sync1_pulse) {
+    sync1_kind: coverpoint div_one iff (active && sync1_pulse) {
       bins multiple = {1'b0};
       bins shift = {1'b1};
     }
-    start_late: coverpoint i_sync_start_late iff (i_rst_n) {
-      bins set = (1'b0 => 1'b1);
-    }
+    start_late: coverpoint start_late iff (active) {bins set = (1'b0 => 1'b1);}
   endgroup
 
   // LATCH single and continuous on both edges of both inputs
-  covergroup cg_latch @(posedge i_clk);
+  covergroup cg_latch with function sample (
+      logic active,
+      logic [NUM_LATCH_SLOTS-1:0] landed,
+      logic [MAX_LATCH-1:0] cont
+  );
     option.per_instance = 0;
-    input0_rise: coverpoint i_latch_cont[0] iff (i_rst_n && i_latch_landed[0]) {
+    input0_rise: coverpoint cont[0] iff (active && landed[0]) {
       bins single = {1'b0}; bins continuous = {1'b1};
     }
-    input0_fall: coverpoint i_latch_cont[0] iff (i_rst_n && i_latch_landed[1]) {
+    input0_fall: coverpoint cont[0] iff (active && landed[1]) {
       bins single = {1'b0}; bins continuous = {1'b1};
     }
-    input1_rise: coverpoint i_latch_cont[1] iff (i_rst_n && i_latch_landed[2]) {
+    input1_rise: coverpoint cont[1] iff (active && landed[2]) {
       bins single = {1'b0}; bins continuous = {1'b1};
     }
-    input1_fall: coverpoint i_latch_cont[1] iff (i_rst_n && i_latch_landed[3]) {
+    input1_fall: coverpoint cont[1] iff (active && landed[3]) {
       bins single = {1'b0}; bins continuous = {1'b1};
     }
   endgroup
 
   // Monitor states and transitions
-  covergroup cg_monitor @(posedge i_clk);
+  covergroup cg_monitor with function sample (
+      logic active,
+      logic [1:0] monitor_state,
+      logic reference_return
+  );
     option.per_instance = 0;
-    state: coverpoint i_monitor_state iff (i_rst_n) {
+    state: coverpoint monitor_state iff (active) {
       bins free_run = {FREE_RUN};
       bins acquire = {ACQUIRE};
       bins track = {TRACK};
@@ -129,7 +144,7 @@ module odc_cover
     }
     // Transition bins hold literal values, because a parameter in one stops
     // the Verilator 5.052 build with an internal error
-    transition: coverpoint i_monitor_state iff (i_rst_n) {
+    transition: coverpoint monitor_state iff (active) {
       bins free_run_to_acquire = (2'd0 => 2'd1);
       bins acquire_to_track = (2'd1 => 2'd2);
       bins track_to_acquire = (2'd2 => 2'd1);
@@ -140,64 +155,72 @@ module odc_cover
       bins track_to_free_run = (2'd2 => 2'd0);
       bins holdover_to_free_run = (2'd3 => 2'd0);
     }
-    reference_return: coverpoint long_return iff (i_rst_n) {
+    reference_return: coverpoint reference_return iff (active) {
       bins after_long_loss_with_step = {1'b1};
     }
   endgroup
 
   // Servo limits in action
-  covergroup cg_servo @(posedge i_clk);
+  covergroup cg_servo with function sample (
+      logic active,
+      logic update,
+      logic [1:0] windup_new,
+      logic commit,
+      logic slewed,
+      logic integrate,
+      logic hold
+  );
     option.per_instance = 0;
-    clamp: coverpoint i_servo_windup_new iff (i_rst_n && i_servo_commit && !i_servo_move) {
+    clamp: coverpoint windup_new iff (active && update) {
       bins high = {WIND_HIGH};
       bins low = {WIND_LOW};
     }
-    slew: coverpoint i_servo_slewed iff (i_rst_n && i_servo_commit) {
-      bins limited = {1'b1};
-    }
-    anti_windup: coverpoint i_servo_hold iff (i_rst_n && i_servo_integrate) {
-      bins held = {1'b1};
-    }
+    slew: coverpoint slewed iff (active && commit) {bins limited = {1'b1};}
+    anti_windup: coverpoint hold iff (active && integrate) {bins held = {1'b1};}
   endgroup
 
   // Datagram engine errors, one per DG_STATUS bit
-  covergroup cg_dg_status @(posedge i_clk);
+  covergroup cg_dg_status with function sample (logic active, logic [7:0] err_set);
     option.per_instance = 0;
-    not_ready: coverpoint i_dg_err_set[0] iff (i_rst_n) {bins set = {1'b1};}
-    spacing: coverpoint i_dg_err_set[1] iff (i_rst_n) {bins set = {1'b1};}
-    bad_frame: coverpoint i_dg_err_set[2] iff (i_rst_n) {bins set = {1'b1};}
-    abort: coverpoint i_dg_err_set[3] iff (i_rst_n) {bins set = {1'b1};}
-    partial: coverpoint i_dg_err_set[4] iff (i_rst_n) {bins set = {1'b1};}
-    stale: coverpoint i_dg_err_set[5] iff (i_rst_n) {bins set = {1'b1};}
-    range: coverpoint i_dg_err_set[6] iff (i_rst_n) {bins set = {1'b1};}
-    ignored: coverpoint i_dg_err_set[7] iff (i_rst_n) {bins set = {1'b1};}
+    not_ready: coverpoint err_set[0] iff (active) {bins set = {1'b1};}
+    spacing: coverpoint err_set[1] iff (active) {bins set = {1'b1};}
+    bad_frame: coverpoint err_set[2] iff (active) {bins set = {1'b1};}
+    abort: coverpoint err_set[3] iff (active) {bins set = {1'b1};}
+    partial: coverpoint err_set[4] iff (active) {bins set = {1'b1};}
+    stale: coverpoint err_set[5] iff (active) {bins set = {1'b1};}
+    range: coverpoint err_set[6] iff (active) {bins set = {1'b1};}
+    ignored: coverpoint err_set[7] iff (active) {bins set = {1'b1};}
   endgroup
 
   // Corner cases of the frame
-  covergroup cg_corner @(posedge i_clk);
+  covergroup cg_corner with function sample (
+      logic active,
+      logic port_wrap,
+      logic ref_read_write
+  );
     option.per_instance = 0;
-    port_wrap32: coverpoint port_wrap iff (i_rst_n) {bins wrapped = {1'b1};}
-    reference_read_write: coverpoint ref_read_write iff (i_rst_n) {bins same_strobe = {1'b1};}
+    port_wrap32: coverpoint port_wrap iff (active) {bins wrapped = {1'b1};}
+    reference_read_write: coverpoint ref_read_write iff (active) {bins same_strobe = {1'b1};}
   endgroup
 
   // Every interrupt source
-  covergroup cg_irq @(posedge i_clk);
+  covergroup cg_irq with function sample (logic active, logic [NUM_IRQ-1:0] irq_event);
     option.per_instance = 0;
-    sync0: coverpoint i_irq_event[IRQ_SYNC0] iff (i_rst_n) {bins raised = {1'b1};}
-    sync1: coverpoint i_irq_event[IRQ_SYNC1] iff (i_rst_n) {bins raised = {1'b1};}
-    sync_err: coverpoint i_irq_event[IRQ_SYNC_ERR] iff (i_rst_n) {bins raised = {1'b1};}
-    sync_overrun: coverpoint i_irq_event[IRQ_SYNC_OVERRUN] iff (i_rst_n) {bins raised = {1'b1};}
-    rx_done: coverpoint i_irq_event[IRQ_RX_DONE] iff (i_rst_n) {bins raised = {1'b1};}
-    time_diff: coverpoint i_irq_event[IRQ_TIME_DIFF] iff (i_rst_n) {bins raised = {1'b1};}
-    dg_err: coverpoint i_irq_event[IRQ_DG_ERR] iff (i_rst_n) {bins raised = {1'b1};}
-    latch0: coverpoint i_irq_event[IRQ_LATCH0] iff (i_rst_n) {bins raised = {1'b1};}
-    latch1: coverpoint i_irq_event[IRQ_LATCH1] iff (i_rst_n) {bins raised = {1'b1};}
-    latch_overrun: coverpoint i_irq_event[IRQ_LATCH_OVERRUN] iff (i_rst_n) {bins raised = {1'b1};}
-    lock: coverpoint i_irq_event[IRQ_LOCK] iff (i_rst_n) {bins raised = {1'b1};}
-    phase_alarm: coverpoint i_irq_event[IRQ_PHASE_ALARM] iff (i_rst_n) {bins raised = {1'b1};}
-    freq_alarm: coverpoint i_irq_event[IRQ_FREQ_ALARM] iff (i_rst_n) {bins raised = {1'b1};}
-    ref_lost: coverpoint i_irq_event[IRQ_REF_LOST] iff (i_rst_n) {bins raised = {1'b1};}
-    step: coverpoint i_irq_event[IRQ_STEP] iff (i_rst_n) {bins raised = {1'b1};}
+    sync0: coverpoint irq_event[IRQ_SYNC0] iff (active) {bins raised = {1'b1};}
+    sync1: coverpoint irq_event[IRQ_SYNC1] iff (active) {bins raised = {1'b1};}
+    sync_err: coverpoint irq_event[IRQ_SYNC_ERR] iff (active) {bins raised = {1'b1};}
+    sync_overrun: coverpoint irq_event[IRQ_SYNC_OVERRUN] iff (active) {bins raised = {1'b1};}
+    rx_done: coverpoint irq_event[IRQ_RX_DONE] iff (active) {bins raised = {1'b1};}
+    time_diff: coverpoint irq_event[IRQ_TIME_DIFF] iff (active) {bins raised = {1'b1};}
+    dg_err: coverpoint irq_event[IRQ_DG_ERR] iff (active) {bins raised = {1'b1};}
+    latch0: coverpoint irq_event[IRQ_LATCH0] iff (active) {bins raised = {1'b1};}
+    latch1: coverpoint irq_event[IRQ_LATCH1] iff (active) {bins raised = {1'b1};}
+    latch_overrun: coverpoint irq_event[IRQ_LATCH_OVERRUN] iff (active) {bins raised = {1'b1};}
+    lock: coverpoint irq_event[IRQ_LOCK] iff (active) {bins raised = {1'b1};}
+    phase_alarm: coverpoint irq_event[IRQ_PHASE_ALARM] iff (active) {bins raised = {1'b1};}
+    freq_alarm: coverpoint irq_event[IRQ_FREQ_ALARM] iff (active) {bins raised = {1'b1};}
+    ref_lost: coverpoint irq_event[IRQ_REF_LOST] iff (active) {bins raised = {1'b1};}
+    step: coverpoint irq_event[IRQ_STEP] iff (active) {bins raised = {1'b1};}
   endgroup
 
   cg_sync      sync_points = new();
@@ -207,6 +230,19 @@ module odc_cover
   cg_dg_status dg_status_points = new();
   cg_corner    corner_points = new();
   cg_irq       irq_points = new();
+
+  // Sample every group at each clock edge
+  always @(posedge i_clk) begin
+    sync_points.sample(i_rst_n, i_sync_mode, i_sync0_pulse, i_sync_div == 16'd1, i_sync1_pulse,
+                       i_sync_start_late);
+    latch_points.sample(i_rst_n, i_latch_landed, i_latch_cont);
+    monitor_points.sample(i_rst_n, i_monitor_state, long_return);
+    servo_points.sample(i_rst_n, i_servo_commit && !i_servo_move, i_servo_windup_new,
+                        i_servo_commit, i_servo_slewed, i_servo_integrate, i_servo_hold);
+    dg_status_points.sample(i_rst_n, i_dg_err_set);
+    corner_points.sample(i_rst_n, port_wrap, ref_read_write);
+    irq_points.sample(i_rst_n, i_irq_event);
+  end
 
 endmodule
 

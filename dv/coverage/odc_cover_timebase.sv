@@ -8,9 +8,8 @@ module odc_cover_timebase (
     input logic i_lo_carry
 );
 
-  // Register each case, because a covergroup may sample after the edge has
-  // updated the registers it would compare. A request prepares its upper
-  // candidates in the clock before it lands.
+  // Register each case. A request prepares its upper candidates in the clock
+  // before it lands.
   logic lo_carry_prev;
   logic prepare_on_carry;
   logic land_on_carry;
@@ -23,15 +22,19 @@ module odc_cover_timebase (
     after_land_on_carry <= i_rst_n && i_after_land && i_lo_carry;
   end
 
-  // Write requests around a carry of the low nanosecond word
-  covergroup cg_carry @(posedge i_clk);
+  // Write requests around a carry of the low nanosecond word. The values are
+  // sample() arguments, because Verilator 5.052 samples the signals of one
+  // instance for every instance when a covergroup reads them itself.
+  covergroup cg_carry with function sample (logic prepare_hit, logic land_hit, logic after_hit);
     option.per_instance = 0;
-    prepare: coverpoint prepare_on_carry {bins on_carry = {1'b1};}
-    land: coverpoint land_on_carry {bins on_carry = {1'b1};}
-    after_land: coverpoint after_land_on_carry {bins on_carry = {1'b1};}
+    prepare: coverpoint prepare_hit {bins on_carry = {1'b1};}
+    land: coverpoint land_hit {bins on_carry = {1'b1};}
+    after_land: coverpoint after_hit {bins on_carry = {1'b1};}
   endgroup
 
   cg_carry carry_points = new();
+
+  always @(posedge i_clk) carry_points.sample(prepare_on_carry, land_on_carry, after_land_on_carry);
 
 endmodule
 
