@@ -159,6 +159,205 @@ exhaustive check of the SYNC placement rule.
        are reachable
      - Cover, 20
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the test
+plan's cover points in Verilator 5.052, which runs the testbench sources that
+the simulator runs. ``dv/coverage/run_coverage.sh`` builds each testbench once
+for each build and runs its entries against that executable with their
+plusargs. The C++ is compiled with ``-O1`` (``COVERAGE_CXX_OPT``), never with
+``-march=native``. Each entry writes its own coverage data, and
+``verilator_coverage`` merges the data of each build and of all builds, and
+writes an lcov trace of each for viewers. ``dv/coverage/coverage_report.py``
+reads the merged data and counts the files under ``rtl/`` only, so the
+testbench, the models and the cover points are not counted. A line is hit when
+a block or branch that runs it is hit in any instance of any build. A branch is
+one side of one decision (``if``, ``else``, ``case`` item or ``?:``) at its
+place in the source, hit when any instance takes it. The target is 90% of the
+lines and 90% of the branches of the merged data. The run fails on a missing
+tool or file, a build error, a failed or timed-out entry, a data line that it
+cannot parse, a missed target, a wrong exclusion or an unhit cover point.
+
+Subset
+~~~~~~
+
+The run takes these entries of ``dv/tests.list``:
+
+* every ``tb_top`` entry of every build that starts from reset and has no
+  build option of its own, except the two ``sync_jitter`` runs (227 of 275
+  entries),
+* every unit testbench entry of the time base, port latches, datagram engine
+  and servo that starts from reset and has no build option of its own (11
+  entries),
+* ``line_holdover_def``, the only entry that loses the reference for 1,000
+  cycles.
+
+A line or branch counts as hit when any entry hits it, so an entry left out
+can only lower the figures. The entries are left out for these reasons:
+
+* An entry with a random start state begins with the same reset as the
+  others, and reset clears all control state. The simulator's random start of
+  one module has no Verilator counterpart that leaves the testbench at its
+  declared values.
+* The one-latch entries (``-GNUM_LATCH=1``) would need builds of their own.
+  Every generate block of the RTL depends on one build parameter, so each of
+  its sides is elaborated by one of the builds that the run takes.
+* ``sync_jitter_def`` and ``sync_jitter_min`` run 2,000 cyclic SYNC0 periods
+  of 125 µs, the longest runs of the top-level list. Run once against the
+  default coverage build, ``sync_jitter_def`` took 14 minutes and hit no line or
+  branch that the subset leaves unhit.
+* The other line entries run the same units in the same modes as the
+  top-level entries and take minutes each in Verilator. Run once against the
+  coverage builds, ``line_ref_rw_def`` and ``line_lock_def`` hit no line or branch
+  that the subset leaves unhit.
+* The sequencer and SYNC unit testbenches do not run in Verilator (see below).
+  Every top-level entry drives the sequencer, and the SYNC generator has its
+  own top-level group.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists every line or branch that is not
+counted, each with its reason, and the report prints them. An entry names a
+file, a kind and a Python regular expression on the source text, so it follows
+the code when lines move. The kind ``region`` removes the block that opens on
+each matching line, to its matching end, endfunction, endtask or endif.
+``line`` removes each matching line with its branches, and
+``branch`` removes only the branches of each matching line. Only code that
+cannot run is excluded, so an entry whose points were hit fails the run, and
+so does an entry that matches no line or removes no coverage point. The list
+holds three entries: a constant function that runs only during elaboration,
+and two ``default`` items of ``case`` statements whose other items cover every
+value that can reach them.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/coverage/odc_cover.sv`` holds one covergroup per feature of the
+requirements, with plain coverpoints and no cross. A ``bind`` attaches it to
+every ``odc_top`` instance, including the three nodes of the line, and it
+samples the top level's nets and a few named unit signals at every clock edge,
+passing them to ``sample()``. Verilator's ``get_coverage()`` returns zero, so
+the report reads each bin's hit count from the merged coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Hit when
+   * - ``cg_sync``
+     - ``sync0_mode`` cyclic, single, ack; ``sync1_kind`` shift, multiple;
+       ``start_late`` set
+     - A SYNC0 pulse starts in each mode, a SYNC1 pulse starts with a divider
+       of 1 (shift) and above 1 (multiple), and START_LATE is set by a start
+       in the past
+   * - ``cg_latch``
+     - ``input0_rise``, ``input0_fall``, ``input1_rise``, ``input1_fall``,
+       each single and continuous
+     - A timestamp of that input and edge lands in that mode
+   * - ``cg_monitor``
+     - ``state`` free-run, acquire, track, holdover; ``transition`` nine
+       bins; ``reference_return``
+     - The monitor is in each state and makes each change of state that the
+       specification allows (free-run to acquire, acquire to track, track to
+       acquire, acquire and track to holdover, holdover to acquire, and
+       acquire, track and holdover to free-run). ``reference_return`` is a
+       return from at least 8,333,334 clocks (500 cycles of 31.25 µs) of
+       holdover with a first difference of at least 500 ns
+   * - ``cg_servo``
+     - ``clamp`` high, low; ``slew`` limited; ``anti_windup`` held
+     - An update is clamped on each side, a new trim is cut to the slew
+       limit, and the integrator is held by anti-windup
+   * - ``cg_dg_status``
+     - One bin for each ``DG_STATUS`` bit
+     - The datagram engine sets that error bit
+   * - ``cg_corner``
+     - ``port_wrap32`` wrapped; ``reference_read_write`` same_strobe
+     - A downstream port's converted time is below port 0's in the low 32
+       bits, and a reference node reads and writes system time in one
+       byte strobe
+   * - ``cg_carry``
+     - ``prepare``, ``land``, ``after_land``, each on_carry
+     - The low nanosecond word carries in the clock in which a load or step
+       prepares its upper candidates (the clock before it lands), in its
+       landing clock, and in the clock after it. ``odc_cover_timebase.sv``
+       binds it to every time base, so the time base unit testbench counts
+       too
+   * - ``cg_irq``
+     - One bin for each of the 15 interrupt sources
+     - The source pulses its event
+
+Results
+~~~~~~~
+
+Measured with ``make coverage`` (``JOBS=3`` on a shared 8-core machine): all
+239 entries pass, and 60 of 60 cover points are hit. The run took 16 minutes,
+of which 3 for the builds and 13.5 for ``line_holdover_def``, which runs
+alongside the other entries. The unhit points are the clear of
+``DG_IGNORED`` in the clock of an ignored byte in the datagram engine, and in
+the SYNC channel a load while a reported check is pending and a step in the
+clock of a job's last result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Branches
+   * - Default
+     - 1,653 of 1,663 (99.4%)
+     - 579 of 594 (97.5%)
+   * - Minimal
+     - 1,485 of 1,584 (93.8%)
+     - 500 of 548 (91.2%)
+   * - Unit testbenches
+     - 571 of 574 (99.5%)
+     - 255 of 260 (98.1%)
+   * - All builds merged, against 90%
+     - 1,659 of 1,663 (99.8%)
+     - 590 of 594 (99.3%)
+
+Verilator differences
+~~~~~~~~~~~~~~~~~~~~~
+
+These constructs run differently in Verilator 5.052, and the coverage run
+works around them as stated.
+
+* Module-level functions and tasks of ``tb_top`` are kept out of line
+  (``-fno-inline-funcs``). Inlined, the testbench grows twelve-fold and takes
+  more than ten minutes to convert. They read module variables, which is safe
+  in procedural testbench code, so the ``IMPURE`` warning is waived.
+* ``$stable`` inside a generate loop compares with the value of another
+  instance, so ``a_opnd_stable`` of the LATCH unit fails where the design is
+  correct. The coverage builds therefore leave every assertion out
+  (``--no-assert``), and ``make test`` checks them in the simulator.
+* ``$assertoff`` and ``$asserton`` act on every assertion, whatever scope they
+  are given, so ``frame_errors`` switches the spacing assertions off again
+  after it switches the port latches' assertions on.
+* A covergroup that reads module signals itself (a clocking event and
+  coverpoints on the module's signals) counts the values of one instance for
+  every instance of the module, so the three nodes of the line counted one
+  node three times. The cover modules therefore pass the values as arguments
+  of ``sample()``, which counts each instance.
+* A parameter inside a transition bin stops the build with an internal
+  error, so the transition bins of the cover points use literal values.
+* A comment line that begins with the word Verilator is read as a pragma and
+  stops the build.
+* The SYNC unit testbench sets ``step_pending`` with a blocking assignment and
+  clears it with a nonblocking one, which Verilator refuses. The order in which
+  the two meet decides the clock of each step, so the testbench is not
+  rewritten for Verilator and is left out.
+* The sequencer unit testbench stops in Verilator with "drain did not
+  finish" in its first directed test, where the simulator passes. The cause
+  was not found, so the testbench is left out.
+
+Three changes in the sources let both simulators run them: the servo tests
+index a queue through a variable instead of an expression, the time model
+takes ``nominal()`` into a variable before its ``case``, and the time base
+unit testbench assigns its random trim with a blocking assignment.
+
 Mutants
 -------
 
