@@ -52,6 +52,7 @@ module odc_monitor
   localparam logic [GROUP_W-1:0] GRP_FREQ = REG_FREQ_ALARM[11:3];
 
   // SERVO_STATUS bits
+  localparam int ST_STATE = 0;
   localparam int ST_PHASE = 4;
   localparam int ST_FREQ = 5;
   localparam int ST_REF_LOST = 6;
@@ -75,88 +76,88 @@ module odc_monitor
   } gain_e;
 
   // Registers
-  logic signed [ SERVO_W-1:0] host_trim_r;
-  logic        [  GAIN_W-1:0] gain_r             [GAINS];
-  logic        [ CLAMP_W-1:0] clamp_r;
-  logic        [ SERVO_W-1:0] slew_acq_r;
-  logic        [ SERVO_W-1:0] slew_track_r;
-  logic        [  LOCK_W-1:NS_LOW] lock_thresh_r;
-  logic        [ TIMER_W-1:NS_LOW] unlock_thresh_r;
-  logic        [ COUNT_W-1:0] lock_count_r;
-  logic        [ TIMER_W-1:0] ref_timeout_r;
-  logic        [ TIMER_W-1:0] interval_r;
-  logic        [  DIFF_W-1:NS_LOW] phase_alarm_r;
-  logic        [ CLAMP_W-1:0] freq_alarm_r;
+  logic signed [     SERVO_W-1:0] host_trim_r;
+  logic        [      GAIN_W-1:0] gain_r             [GAINS];
+  logic        [     CLAMP_W-1:0] clamp_r;
+  logic        [     SERVO_W-1:0] slew_acq_r;
+  logic        [     SERVO_W-1:0] slew_track_r;
+  logic        [ LOCK_W-1:NS_LOW] lock_thresh_r;
+  logic        [TIMER_W-1:NS_LOW] unlock_thresh_r;
+  logic        [     COUNT_W-1:0] lock_count_r;
+  logic        [     TIMER_W-1:0] ref_timeout_r;
+  logic        [     TIMER_W-1:0] interval_r;
+  logic        [ DIFF_W-1:NS_LOW] phase_alarm_r;
+  logic        [     CLAMP_W-1:0] freq_alarm_r;
 
   // Register path
-  logic        [ GROUP_W-1:0] group;
-  logic                       host_write;
-  logic        [  WORD_W-1:0] write_low;
-  logic        [  WORD_W-1:0] write_high;
-  logic        [  WORD_W-1:0] mask_low;
-  logic        [  WORD_W-1:0] mask_high;
-  logic        [  WORD_W-1:0] status_rdata;
-  logic        [2*WORD_W-1:0] reg_rdata;
-  logic                       reg_hit;
-  logic        [  WORD_W-1:0] status_clear;
+  logic        [     GROUP_W-1:0] group;
+  logic                           host_write;
+  logic        [      WORD_W-1:0] write_low;
+  logic        [      WORD_W-1:0] write_high;
+  logic        [      WORD_W-1:0] mask_low;
+  logic        [      WORD_W-1:0] mask_high;
+  logic        [      WORD_W-1:0] status_rdata;
+  logic        [    2*WORD_W-1:0] reg_rdata;
+  logic                           reg_hit;
+  logic        [      WORD_W-1:0] status_clear;
 
   // Difference and its one's-complement magnitude
-  logic                       diff_valid_r;
-  logic                       diff_neg;
-  logic        [  DIFF_W-1:0] diff_ones;
-  logic        [ TIMER_W-1:0] state_limit;
-  logic                       beyond_limit;
-  logic                       trim_neg;
-  logic        [ SERVO_W-1:0] trim_ones;
+  logic                           diff_valid_r;
+  logic                           diff_neg;
+  logic        [      DIFF_W-1:0] diff_ones;
+  logic        [     TIMER_W-1:0] state_limit;
+  logic                           beyond_limit;
+  logic                           trim_neg;
+  logic        [     SERVO_W-1:0] trim_ones;
 
   // Monitor state
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic        [ COUNT_W-1:0] next_count_r;
-  logic        [ COUNT_W-1:0] next_count_nxt;
-  logic        [ TIMER_W-1:0] clocks_r;
-  logic        [ TIMER_W-1:0] clocks_nxt;
-  logic                       preset_pending_r;
-  logic                       preset_pending_nxt;
-  logic                       phase_r;
-  logic                       freq_r;
-  logic                       ref_lost_r;
-  logic                       dropped_r;
+  state_e                         state_r;
+  state_e                         state_nxt;
+  logic        [     COUNT_W-1:0] next_count_r;
+  logic        [     COUNT_W-1:0] next_count_nxt;
+  logic        [     TIMER_W-1:0] clocks_r;
+  logic        [     TIMER_W-1:0] clocks_nxt;
+  logic                           preset_pending_r;
+  logic                           preset_pending_nxt;
+  logic                           phase_r;
+  logic                           freq_r;
+  logic                           ref_lost_r;
+  logic                           dropped_r;
 
   // Decision
-  logic                       ctrl_off;
-  logic                       busy;
-  logic                       within_lock;
-  logic                       beyond_unlock;
-  logic                       phase_over;
-  logic                       freq_over;
-  logic                       lock_reached;
-  logic                       timer_expired;
-  logic                       move_due;
-  logic                       rule_step;
-  logic                       step_q_r;
-  logic                       stale;
-  logic                       rule_diff;
-  logic                       rule_lost;
-  logic                       do_update;
-  logic                       do_move;
-  logic                       flush;
-  logic                       dropped;
-  logic                       enter_free;
-  logic                       in_holdover;
-  logic        [ CLAMP_W-1:0] clamp_in_force;
-  logic        [ TIMER_W-1:0] ref_reload;
-  logic        [ TIMER_W-1:0] interval_reload;
-  logic                       cmd_valid_r;
-  logic                       cmd_move_r;
-  logic                       cmd_move_nxt;
-  logic                       cmd_preset_r;
-  logic                       cmd_track_r;
-  logic                       cmd_flush_r;
-  logic                       irq_lock_r;
-  logic                       irq_phase_r;
-  logic                       irq_freq_r;
-  logic                       irq_ref_lost_r;
+  logic                           ctrl_off;
+  logic                           busy;
+  logic                           within_lock;
+  logic                           beyond_unlock;
+  logic                           phase_over;
+  logic                           freq_over;
+  logic                           lock_reached;
+  logic                           timer_expired;
+  logic                           move_due;
+  logic                           rule_step;
+  logic                           step_q_r;
+  logic                           stale;
+  logic                           rule_diff;
+  logic                           rule_lost;
+  logic                           do_update;
+  logic                           do_move;
+  logic                           flush;
+  logic                           dropped;
+  logic                           enter_free;
+  logic                           in_holdover;
+  logic        [     CLAMP_W-1:0] clamp_in_force;
+  logic        [     TIMER_W-1:0] ref_reload;
+  logic        [     TIMER_W-1:0] interval_reload;
+  logic                           cmd_valid_r;
+  logic                           cmd_move_r;
+  logic                           cmd_move_nxt;
+  logic                           cmd_preset_r;
+  logic                           cmd_track_r;
+  logic                           cmd_flush_r;
+  logic                           irq_lock_r;
+  logic                           irq_phase_r;
+  logic                           irq_freq_r;
+  logic                           irq_ref_lost_r;
 
   // Decode host writes by byte lane
   assign group = i_reg_req.addr[11:3];
@@ -217,19 +218,19 @@ module odc_monitor
           slew_track_r <= SERVO_W'(merge(WORD_W'(slew_track_r), write_high, mask_high));
         end
         GRP_THRESH: begin
-          lock_thresh_r   <= write_low[LOCK_W-1:NS_LOW] & mask_low[LOCK_W-1:NS_LOW]
-              | lock_thresh_r & ~mask_low[LOCK_W-1:NS_LOW];
-          unlock_thresh_r <= write_high[TIMER_W-1:NS_LOW] & mask_high[TIMER_W-1:NS_LOW]
-              | unlock_thresh_r & ~mask_high[TIMER_W-1:NS_LOW];
+          lock_thresh_r   <= (write_low[LOCK_W-1:NS_LOW] & mask_low[LOCK_W-1:NS_LOW])
+              | (lock_thresh_r & ~mask_low[LOCK_W-1:NS_LOW]);
+          unlock_thresh_r <= (write_high[TIMER_W-1:NS_LOW] & mask_high[TIMER_W-1:NS_LOW])
+              | (unlock_thresh_r & ~mask_high[TIMER_W-1:NS_LOW]);
         end
         GRP_COUNT: begin
           lock_count_r  <= COUNT_W'(merge(WORD_W'(lock_count_r), write_low, mask_low));
           ref_timeout_r <= TIMER_W'(merge(WORD_W'(ref_timeout_r), write_high, mask_high));
         end
         GRP_INTERVAL: begin
-          interval_r    <= TIMER_W'(merge(WORD_W'(interval_r), write_low, mask_low));
-          phase_alarm_r <= write_high[DIFF_W-1:NS_LOW] & mask_high[DIFF_W-1:NS_LOW]
-              | phase_alarm_r & ~mask_high[DIFF_W-1:NS_LOW];
+          interval_r <= TIMER_W'(merge(WORD_W'(interval_r), write_low, mask_low));
+          phase_alarm_r <= (write_high[DIFF_W-1:NS_LOW] & mask_high[DIFF_W-1:NS_LOW])
+              | (phase_alarm_r & ~mask_high[DIFF_W-1:NS_LOW]);
         end
         GRP_FREQ: begin
           freq_alarm_r <= CLAMP_W'(merge(WORD_W'(freq_alarm_r), write_low, mask_low));
@@ -245,7 +246,7 @@ module odc_monitor
   // Answer reads for the 8-byte group
   always_comb begin
     status_rdata = '0;
-    status_rdata[1:0] = state_r;
+    status_rdata[ST_STATE+:$bits(state_e)] = state_r;
     status_rdata[ST_PHASE] = phase_r;
     status_rdata[ST_FREQ] = freq_r;
     status_rdata[ST_REF_LOST] = ref_lost_r;
@@ -256,29 +257,29 @@ module odc_monitor
     reg_hit   = 1'b1;
     reg_rdata = '0;
     case (group)
-      GRP_STATUS: reg_rdata = {WORD_W'(host_trim_r), status_rdata};
+      GRP_STATUS:   reg_rdata = {WORD_W'(host_trim_r), status_rdata};
       GRP_GAIN: begin
         reg_rdata[2*WORD_W-1:WORD_W] = WORD_W'(clamp_r);
         for (int g = 0; g < GAINS; g++) begin
           reg_rdata[8*g+:GAIN_W] = gain_r[g];
         end
       end
-      GRP_SLEW: reg_rdata = {WORD_W'(slew_track_r), WORD_W'(slew_acq_r)};
+      GRP_SLEW:     reg_rdata = {WORD_W'(slew_track_r), WORD_W'(slew_acq_r)};
       GRP_THRESH: begin
         reg_rdata[WORD_W+:TIMER_W] = {unlock_thresh_r, NS_LOW'(0)};
         reg_rdata[0+:LOCK_W]       = {lock_thresh_r, NS_LOW'(0)};
       end
-      GRP_COUNT: reg_rdata = {WORD_W'(ref_timeout_r), WORD_W'(lock_count_r)};
+      GRP_COUNT:    reg_rdata = {WORD_W'(ref_timeout_r), WORD_W'(lock_count_r)};
       GRP_INTERVAL: reg_rdata = {phase_alarm_r, {NS_LOW{1'b1}}, WORD_W'(interval_r)};
       GRP_FREQ: begin
         reg_hit   = ~i_reg_req.addr[2];
         reg_rdata = {{WORD_W{1'b0}}, WORD_W'(freq_alarm_r)};
       end
-      default: reg_hit = 1'b0;
+      default:      reg_hit = 1'b0;
     endcase
   end
 
-  assign o_reg_rsp.hit = reg_hit;
+  assign o_reg_rsp.hit   = reg_hit;
   assign o_reg_rsp.rdata = reg_rdata;
 
   // Note the difference and a step for the decision clock
@@ -321,7 +322,7 @@ module odc_monitor
   // Clamp and reload values in force
   assign clamp_in_force = (clamp_r > CLAMP_MAX) ? CLAMP_MAX : clamp_r;
   assign ref_reload = (ref_timeout_r == '0) ? TIMER_W'(1) : ref_timeout_r;
-  assign interval_reload = (interval_r[TIMER_W-1:3] == '0) ? INTERVAL_MIN : interval_r;
+  assign interval_reload = (interval_r < INTERVAL_MIN) ? INTERVAL_MIN : interval_r;
 
   // Pick the rule of this decision clock
   assign in_holdover = HOLDOVER_EN && (state_r == HOLDOVER);
@@ -331,6 +332,7 @@ module odc_monitor
   assign move_due = timer_expired;
 
   assign rule_step = ~ctrl_off & i_step;
+
   // A difference that met a step in its own clock or in the next was computed before it
   assign stale = i_step | step_q_r;
   assign rule_diff = ~ctrl_off & ~stale & diff_valid_r & ~busy;
@@ -459,7 +461,11 @@ module odc_monitor
           gain_p: gain_r[GAIN_TRACK_P]
       };
     end else begin
-      o_servo_cmd.operand.gains = '{unused: '0, gain_i: gain_r[GAIN_ACQ_I], gain_p: gain_r[GAIN_ACQ_P]};
+      o_servo_cmd.operand.gains = '{
+          unused: '0,
+          gain_i: gain_r[GAIN_ACQ_I],
+          gain_p: gain_r[GAIN_ACQ_P]
+      };
     end
   end
 
@@ -468,7 +474,8 @@ module odc_monitor
   assign o_irq_freq_alarm  = irq_freq_r;
   assign o_irq_ref_lost    = irq_ref_lost_r;
 
-  // Reads have no side effect and only the word of the FREQ_ALARM group is decoded
+  // Mark inputs without a use
+  // Reads have no side effect, and a status write clears only the sticky bits.
   logic unused_inputs;
   assign unused_inputs = ^{i_reg_req.rd, status_clear[WORD_W-1:ST_DROPPED+1],
                            status_clear[ST_PHASE-1:0]};
@@ -476,8 +483,9 @@ module odc_monitor
 `ifndef SYNTHESIS
   // The difference holds through its decision and the servo's two reads
   a_difference_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tdiff_valid |=> $stable(i_tdiff) [* 3]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tdiff_valid |=> $stable(
+      i_tdiff
+  ) [* 3]);
 
   // Holdover is reached only when built
   if (!HOLDOVER_EN) begin : g_assert_no_holdover

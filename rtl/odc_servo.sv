@@ -11,9 +11,9 @@ module odc_servo
 );
 
   localparam int WIDE_W = SERVO_W + 2;
-  localparam int EXT_W = 48;
-  localparam int EXT_FRAC_W = 16;
   localparam int DIFF_W = 32;
+  localparam int EXT_FRAC_W = 16;
+  localparam int EXT_W = 2 * DIFF_W - EXT_FRAC_W;
   localparam int STAGES = 6;
 
   typedef logic signed [WIDE_W-1:0] wide_t;
@@ -27,46 +27,47 @@ module odc_servo
     WIND_LOW  = 2'b10
   } windup_e;
 
-  // Stage valids, stage k holds the command of clock c + k - 1
-  logic        [    STAGES:2] stage_r;
-  logic        [    STAGES:2] stage_nxt;
-  logic                       flush;
-  logic                       commit;
+  // Stage valids, stage k runs k - 1 clocks after the command valid
+  logic        [   STAGES:2] stage_r;
+  logic        [   STAGES:2] stage_nxt;
+  logic                      flush;
+  logic                      commit;
 
   // Working registers, reused from stage to stage
   // The integrator is kept negated (J = -I), so the preset J = trim and the
   // output u = J - P need no negation.
-  wide_t                      operand_r;
-  wide_t                      operand_nxt;
-  wide_t                      integral_r;
-  wide_t                      integral_nxt;
-  logic signed [  GAIN_W-1:0] gain_p_r;
-  logic        [ CLAMP_W-1:0] clamp_r;
-  wide_t                      low_bound_r;
-  wide_t                      high_bound_r;
-  windup_e                    windup_base_r;
-  windup_e                    windup_new_r;
-  windup_e                    windup_new_nxt;
+  wide_t                     operand_r;
+  wide_t                     operand_nxt;
+  wide_t                     integral_r;
+  wide_t                     integral_nxt;
+  logic signed [ GAIN_W-1:0] gain_p_r;
+  logic        [CLAMP_W-1:0] clamp_r;
+  wide_t                     low_bound_r;
+  wide_t                     high_bound_r;
+  windup_e                   windup_base_r;
+  windup_e                   windup_new_r;
+  windup_e                   windup_new_nxt;
 
   // Stored state
-  logic signed [ SERVO_W-1:0] trim_r;
-  logic signed [ SERVO_W-1:0] integ_r;
-  windup_e                    windup_r;
-  logic                       check_go_r;
-  logic                       check_r;
+  logic signed [SERVO_W-1:0] trim_r;
+  logic signed [SERVO_W-1:0] integ_r;
+  windup_e                   windup_r;
+  logic                      check_go_r;
+  logic                      check_r;
 
   // Datapath signals
-  logic signed [  GAIN_W-1:0] shift_count;
-  logic signed [ SERVO_W-1:0] shifted;
-  wide_t                      clamp_wide;
-  wide_t                      neg_clamp_wide;
-  wide_t                      slew_wide;
-  wide_t                      trim_wide;
-  wide_t                      clamped;
-  logic                       clamped_high;
-  logic                       clamped_low;
-  logic                       hold;
-  wide_t                      trim_nxt;
+  logic signed [ GAIN_W-1:0] shift_count;
+  logic signed [SERVO_W-1:0] shifted;
+  wide_t                     clamp_wide;
+  wide_t                     neg_clamp_wide;
+  wide_t                     slew_wide;
+  wide_t                     trim_wide;
+  wide_t                     clamped;
+  logic                      outside;
+  logic                      clamped_high;
+  logic                      clamped_low;
+  logic                      hold;
+  wide_t                     trim_nxt;
 
   // Shift e by a signed count and saturate to the stored width
   // Inverting the sign bit of the count adds 16, so the value is shifted left
@@ -134,8 +135,9 @@ module odc_servo
   always_comb begin
     wide_t value;
     value        = stage_r[3] ? integral_r : operand_r;
-    clamped_high = beyond(value, clamp_wide) && !value[WIDE_W-1];
-    clamped_low  = beyond(value, clamp_wide) && value[WIDE_W-1];
+    outside      = beyond(value, clamp_wide);
+    clamped_high = outside && !value[WIDE_W-1];
+    clamped_low  = outside && value[WIDE_W-1];
     if (clamped_high) begin
       clamped = clamp_wide;
     end else if (clamped_low) begin
@@ -261,18 +263,23 @@ module odc_servo
 
   // The kind of command and its difference stay put while they are read
   a_move_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|stage_r) && !flush |-> $stable(i_servo_cmd.move));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|stage_r) && !flush |-> $stable(
+      i_servo_cmd.move
+  ));
 
   a_difference_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(i_servo_cmd.tdiff));
+    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(
+      i_servo_cmd.tdiff
+  ));
 
   // Every trim change stays within the slew limit of its command
   wide_t sva_slew_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_servo_cmd.valid) sva_slew_r <= wide_t'({2'b00, i_servo_cmd.slew});
+    if (i_servo_cmd.valid) begin
+      sva_slew_r <= wide_t'({2'b00, i_servo_cmd.slew});
+    end
   end
 
   a_slew_limit :
@@ -328,7 +335,7 @@ module odc_servo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_lone_r |-> trim_r <= 0);
 
   a_windup_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) windup_r != 2'b11);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) windup_r inside {WIND_NONE, WIND_HIGH, WIND_LOW});
 `endif
 
 endmodule
