@@ -129,10 +129,21 @@ For a difference in clock j that is exactly ``SERVO_LATENCY`` (8) clocks:
    * - j + 10
      - Frequency alarm bit and event show
 
+The monitor's ``i_tdiff_valid`` and ``i_tdiff`` are the datagram engine's
+``o_tdiff_valid`` and ``o_tdiff``, connected with no register between them.
+For a good frame end sampled at edge F the difference is delivered in clock
+F + 43 (section `Time-datagram engine`_, under Reference writes), so j is
+F + 43, the decision is taken in clock F + 44 and the new trim is first
+presented at ``o_trim`` in clock F + 51. The engine raises the ``IRQ_TIME_DIFF``
+event in the same clock F + 43, so ``IRQ_STATUS`` shows it from clock F + 44
+and, with the bit enabled, ``o_irq`` rises in clock F + 45 (section
+`Host interface`_, under Interrupts). The monitor's own events for that
+difference, such as ``IRQ_LOCK`` and ``IRQ_PHASE_ALARM``, are raised in clock
+F + 45.
+
 The datagram engine holds e on ``i_tdiff`` from the clock of
-``i_tdiff_valid`` through the next four clocks (section `Time-datagram
-engine`_). The monitor compares e there and the update reads it there in its
-first two clocks, so no copy of e is kept.
+``i_tdiff_valid`` through the next four clocks. The monitor compares e there
+and the update reads it there in its first two clocks, so no copy of e is kept.
 
 Only one update runs at a time. A difference that arrives fewer than
 ``SERVO_SPACING`` (6) clocks after the last applied difference, while that
@@ -347,7 +358,15 @@ Only host writes change these registers. Datagram reads return the same values
 as host reads. Bits not listed read as zero and ignore writes. The limits on
 \|e\| are set in whole nanoseconds, so their fraction bits [7:0] are fixed and
 ignore writes. Every comparison with \|e\| uses the register value as it
-reads.
+reads, as an unsigned number of its full width (16 bits for ``LOCK_THRESH``,
+24 for ``UNLOCK_THRESH`` and 32 for ``PHASE_ALARM``), against \|e\| from 0 to
+2^31. A ``PHASE_ALARM`` of 0x8000_00FF or more therefore never raises the
+alarm, and 0x7FFF_FFFF raises it only for e = -2^31.
+
+``TRIM_CLAMP`` and ``FREQ_ALARM`` keep the 22 bits written and read them back
+unchanged, also above 4,026,531. The clamp in force is then 4,026,531, and a
+``FREQ_ALARM`` of 4,026,531 or more never raises the alarm, because the trim
+never leaves ±4,026,531.
 
 .. list-table::
    :header-rows: 1
@@ -426,8 +445,7 @@ reads.
      - ``FREQ_ALARM``
      - RW
      - 4,026,531
-     - [21:0] frequency alarm limit, trim units. Values above 4,026,531
-       never raise the alarm
+     - [21:0] frequency alarm limit, trim units
 
 The registers sit in pairs in 8-byte groups from 0x060 to 0x08F. The group at
 0x090 holds ``FREQ_ALARM`` alone, and 0x094 is not mapped.
