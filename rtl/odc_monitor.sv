@@ -333,7 +333,7 @@ module odc_monitor
 
   assign rule_step = ~ctrl_off & i_step;
 
-  // A difference that met a step in its own clock or in the next was computed before it
+  // Treat a difference as stale when a step met it in its own clock or the next
   assign stale = i_step | step_q_r;
   assign rule_diff = ~ctrl_off & ~stale & diff_valid_r & ~busy;
   assign rule_lost = ~ctrl_off & ~i_step & ~rule_diff & timer_expired
