@@ -27,3 +27,8 @@ export PLACE_DENSITY = 0.60
 
 # Four cores, because the layout shares the machine with simulations
 export NUM_CORES ?= 4
+
+# Repair hold with 10 ps in hand
+# The last hold repair runs on global-route parasitics, and detailed routing
+# moved one path of the default build from +1.2 ps to -0.1 ps at BC.
+export HOLD_SLACK_MARGIN = 10
