@@ -17,11 +17,13 @@ package odc_pkg;
 
   // Timestamp: ns with an 8-bit fraction of 2^-8 ns
   typedef logic [TS_W-1:0] ts_t;
-  typedef logic [TS32_W-1:0] ts32_t;
 
   // Tick increment and trim
   localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
   localparam int TRIM_CLAMP_MAX = 4_026_531;
+
+  // Phase and fine codes
+  localparam int CODE_W = 4;
 
   // Phase-code conversion, in 2^-8 ns
   localparam int TICK_TS = 480;
@@ -47,7 +49,7 @@ package odc_pkg;
   localparam int NUM_LATCH_SLOTS = 2 * MAX_LATCH;
 
   // Version reported in the ID register
-  localparam logic [7:0] ODC_VERSION = 8'h01;
+  localparam logic [7:0] ODC_VERSION = 8'h10;
   localparam logic [7:0] ODC_ID_MAGIC = 8'hDC;
 
   // Register byte offsets
@@ -178,29 +180,45 @@ package odc_pkg;
   // Servo widths and timing, in clocks from the difference
   localparam int SERVO_W = 23;
   localparam int GAIN_W = 5;
+  localparam int CLAMP_W = 22;
+  localparam int LOCK_COUNT_W = 8;
   localparam int SERVO_LATENCY = 8;
   localparam int SERVO_SPACING = 6;
   localparam int FREERUN_MIN = 8;
 
-  // Servo update or free-run move, fields held until its trim is presented
+  // Shift counts of one state, in the low bits of the command operand
+  typedef struct packed {
+    logic [SERVO_W-2*GAIN_W-1:0] unused;
+    logic signed [GAIN_W-1:0]    gain_i;
+    logic signed [GAIN_W-1:0]    gain_p;
+  } servo_gains_t;
+
+  // Command operand: the host trim for a move, the shift counts for an update
+  typedef union packed {
+    logic signed [SERVO_W-1:0] host_trim;
+    servo_gains_t              gains;
+  } servo_operand_t;
+
+  // Servo update or free-run move
+  // The servo reads operand, slew and clamp with valid only. The difference
+  // stays put for two clocks from valid, and move until the trim is presented.
   typedef struct packed {
     logic                      valid;
     logic                      move;
     logic                      preset;
     logic                      flush;
     logic signed [31:0]        tdiff;
-    logic signed [GAIN_W-1:0]  gain_p;
-    logic signed [GAIN_W-1:0]  gain_i;
+    servo_operand_t            operand;
     logic [SERVO_W-1:0]        slew;
-    logic [SERVO_W-1:0]        clamp;
-    logic signed [SERVO_W-1:0] host_trim;
+    logic [CLAMP_W-1:0]        clamp;
   } servo_cmd_t;
 
   // Servo state seen by the monitor
+  // check marks the clock after an update's trim is first presented.
   typedef struct packed {
-    logic               busy;
-    logic               abs_valid;
-    logic [SERVO_W-1:0] trim_abs;
+    logic                      busy;
+    logic                      check;
+    logic signed [SERVO_W-1:0] trim;
   } servo_stat_t;
 
   // Interrupt sources
@@ -230,7 +248,6 @@ package odc_pkg;
     JOB_PORT2,
     JOB_PORT3,
     JOB_TDIFF,
-    JOB_OFS,
     JOB_LATCH0,
     JOB_LATCH1,
     JOB_LATCH2,
@@ -238,7 +255,7 @@ package odc_pkg;
     JOB_SYNC0,
     JOB_SYNC1
   } job_e;
-  localparam int NUM_JOBS = 12;
+  localparam int NUM_JOBS = 11;
 
   // Job operands, held by the source and captured at the grant
   typedef struct packed {

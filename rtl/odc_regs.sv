@@ -163,11 +163,11 @@ module odc_regs
     apb_req.wdata = apb_high ? {pwdata_written, apb_commit ? stage_data_r : {WORD_W{1'b0}}}
         : {{WORD_W{1'b0}}, pwdata_written};
     if (!apb_high) begin
-      apb_req.wstrb = {4'b0, i_pstrb};
+      apb_req.wstrb = {{STRB_W{1'b0}}, i_pstrb};
     end else if (apb_commit) begin
       apb_req.wstrb = {i_pstrb, stage_strb_r};
     end else begin
-      apb_req.wstrb = {i_pstrb, 4'b0};
+      apb_req.wstrb = {i_pstrb, {STRB_W{1'b0}}};
     end
     apb_req.dg = 1'b0;
   end
@@ -212,12 +212,12 @@ module odc_regs
   end
 
   // Decode the access on the path
-  assign req_group   = req_r.addr[11:3];
-  assign req_high    = req_r.addr[2];
-  assign req_reg64   = is_reg64(req_group);
+  assign req_group = req_r.addr[11:3];
+  assign req_high = req_r.addr[2];
+  assign req_reg64 = is_reg64(req_group);
   assign apb_on_path = state_r == APB_ACCESS;
-  assign apb_read    = apb_on_path & req_r.rd;
-  assign snap_match  = snap_valid_r & (snap_group_r == req_group);
+  assign apb_read = apb_on_path & req_r.rd;
+  assign snap_match = snap_valid_r & (snap_group_r == req_group);
 
   // Answer for the registers held here
   // A group read at an unmapped word still returns the group's mapped word.

@@ -12,48 +12,55 @@ module odc_seq_table
   always_comb begin
     o_op = '{
         hi: 1'b0,
-        x_sum: 1'b0,
+        x_sel: X_KEEP,
         y_sel: Y_ZERO,
         sub: 1'b1,
         wr_a: 1'b0,
         emit: 1'b0,
-        sel: 2'd0,
+        sel: SEL_W'(0),
         last: 1'b0,
         fmt: FMT_WIDE,
         flag: FLAG_NONE
     };
 
+    // Every first op reads the source at its grant, and every high op that
+    // follows it reads the words held in A at that grant
+    if (i_step == '0) begin
+      o_op.x_sel = X_OPND;
+    end else if (i_step == STEP_W'(1)) begin
+      o_op.x_sel = X_HOLD;
+    end
+
     unique case (i_cls)
       // Frame time t0 kept in A, compensated t0 - b, local t0 - c
       CLS_FRAME: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = Y_PHASE;
             o_op.wr_a  = 1'b1;
           end
-          3'd1: begin
+          STEP_W'(1): begin
             o_op.hi   = 1'b1;
             o_op.wr_a = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = 2'd0;
+            o_op.sel  = SEL_W'(0);
           end
-          3'd2: begin
-            o_op.y_sel = Y_B;
+          STEP_W'(2): begin
+            o_op.y_sel = Y_HOLD;
           end
-          3'd3: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = Y_B;
-            o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+          STEP_W'(3): begin
+            o_op.hi   = 1'b1;
+            o_op.emit = 1'b1;
+            o_op.sel  = SEL_W'(1);
           end
-          3'd4: begin
+          STEP_W'(4): begin
             o_op.y_sel = Y_C;
           end
           default: begin
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_C;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
           end
         endcase
@@ -61,62 +68,56 @@ module odc_seq_table
 
       // Time difference, one op for a 4-byte write
       CLS_TDIFF: begin
-        o_op.y_sel = Y_B;
-        o_op.flag  = FLAG_RANGE;
+        o_op.flag = FLAG_RANGE;
         if (i_mode) begin
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
-          o_op.fmt  = FMT_SIGN;
-        end else if (i_step != '0) begin
-          o_op.hi   = 1'b1;
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
-        end
-      end
-
-      // Offset step
-      CLS_OFS: begin
-        o_op.y_sel = Y_B;
-        if (i_step != '0) begin
-          o_op.hi   = 1'b1;
-          o_op.emit = 1'b1;
-          o_op.last = 1'b1;
+          o_op.y_sel = Y_B;
+          o_op.emit  = 1'b1;
+          o_op.last  = 1'b1;
+          o_op.fmt   = FMT_SIGN;
+        end else if (i_step == '0) begin
+          o_op.y_sel = Y_B;
+        end else begin
+          o_op.hi    = 1'b1;
+          o_op.y_sel = Y_HOLD;
+          o_op.emit  = 1'b1;
+          o_op.last  = 1'b1;
         end
       end
 
       // Port time t_k kept in A, loop difference in mode 1, local time
       CLS_PORT: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = Y_PHASE;
             o_op.wr_a  = 1'b1;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd0;
+            o_op.sel   = SEL_W'(0);
             o_op.fmt   = FMT_ZERO;
           end
-          3'd1: begin
+          STEP_W'(1): begin
+            o_op.x_sel = X_KEEP;
             if (i_mode) begin
               o_op.y_sel = Y_B;
             end else begin
               o_op.y_sel = Y_D;
               o_op.emit  = 1'b1;
-              o_op.sel   = 2'd2;
+              o_op.sel   = SEL_W'(2);
               o_op.last  = 1'b1;
               o_op.fmt   = FMT_ZERO;
             end
           end
-          3'd2: begin
-            o_op.x_sum = 1'b1;
-            o_op.y_sel = Y_C;
+          STEP_W'(2): begin
+            o_op.x_sel = X_SUM;
+            o_op.y_sel = Y_HOLD;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+            o_op.sel   = SEL_W'(1);
             o_op.fmt   = FMT_BORROW;
             o_op.flag  = FLAG_RANGE;
           end
           default: begin
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
             o_op.fmt   = FMT_ZERO;
           end
@@ -134,41 +135,36 @@ module odc_seq_table
         end
       end
 
-      // SYNC target T kept in A, pulse end T + c, remaining time T - d
+      // SYNC target T kept in A, pulse end T + c as a low word, remaining time T - d
       default: begin
         unique case (i_step)
-          3'd0: begin
+          STEP_W'(0): begin
             o_op.y_sel = i_mode ? Y_ZERO : Y_B;
             o_op.sub   = 1'b0;
             o_op.wr_a  = 1'b1;
           end
-          3'd1: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = i_mode ? Y_ZERO : Y_B;
-            o_op.sub   = 1'b0;
-            o_op.wr_a  = 1'b1;
-            o_op.emit  = 1'b1;
-            o_op.sel   = 2'd0;
+          STEP_W'(1): begin
+            o_op.hi   = 1'b1;
+            o_op.sub  = 1'b0;
+            o_op.wr_a = 1'b1;
+            o_op.emit = 1'b1;
+            o_op.sel  = SEL_W'(0);
           end
-          3'd2: begin
-            o_op.y_sel = Y_C;
-            o_op.sub   = 1'b0;
-          end
-          3'd3: begin
-            o_op.hi    = 1'b1;
-            o_op.y_sel = Y_C;
+          STEP_W'(2): begin
+            o_op.y_sel = Y_HOLD;
             o_op.sub   = 1'b0;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd1;
+            o_op.sel   = SEL_W'(1);
+            o_op.fmt   = FMT_ZERO;
           end
-          3'd4: begin
+          STEP_W'(3): begin
             o_op.y_sel = Y_D;
           end
           default: begin
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = 2'd2;
+            o_op.sel   = SEL_W'(2);
             o_op.last  = 1'b1;
             o_op.flag  = FLAG_SYNC;
           end

@@ -12,11 +12,11 @@ APB transfers
 
 Every transfer has a setup phase of one clock and an access phase of two clocks
 when no datagram access competes for the path in its setup clock, so
-``o_pready`` is low for one clock of the access phase (one wait state). The access is placed on the register path at the
-end of the setup clock. The addressed unit answers in the next clock, and the
-read data and the error flag are registered from that answer. The table shows a
-read or write with the setup phase in clock 0. The transfer completes at the
-rising edge that ends clock 2.
+``o_pready`` is low for one clock of the access phase (one wait state). The
+access is placed on the register path at the end of the setup clock. The
+addressed unit answers in the next clock, and the read data and the error flag
+are registered from that answer. The table shows a read or write with the setup
+phase in clock 0. The transfer completes at the rising edge that ends clock 2.
 
 .. list-table::
    :header-rows: 1
@@ -116,7 +116,8 @@ hold a host transfer off for as long as they last.
 
 ``i_pprot`` is ignored, so every protection level reaches every register.
 ``i_paddr[1:0]`` are ignored and the access goes to the 32-bit word at
-``i_paddr[11:2]``. On a write, ``i_pstrb`` selects the bytes that are written.
+``i_paddr[11:2]``. On a write, ``i_pstrb`` selects the bytes that are written,
+and on a read it is ignored.
 A write with every strobe low is still passed to the owning unit, which writes
 no byte. A write-only command register (``LOAD``, ``STEP``) takes an unwritten
 byte as zero.
@@ -250,6 +251,8 @@ host interface keeps one snapshot only.
   another register or none.
 * A low-word read of another 64-bit register replaces the snapshot, so an
   interleaved read of two 64-bit registers can tear the first one.
+* Reads of 32-bit registers, writes and datagram accesses leave the snapshot
+  as it is.
 * A second high-word read after the first returns the current high word.
 * A host write to the register between the two reads leaves the snapshot as it
   was, so the high-word read returns the value from before the write.
@@ -259,9 +262,9 @@ host interface keeps one snapshot only.
 
 Read ``SYSTIME_LO``, then ``SYSTIME_HI`` and ``SYSTIME_FRAC`` in either order,
 to get all 96 bits of one clock. That clock is the one in which the
-``SYSTIME_LO`` read is on the register path, the first clock of its access
-phase when no datagram access delays it. The same low-then-high order gives a consistent
-value for every other 64-bit register.
+``SYSTIME_LO`` read is on the register path, the first clock of its access phase
+when no datagram access delays it. The same low-then-high order gives a
+consistent value for every other 64-bit register.
 
 Writing. A host write of the low word is not passed on. It is staged with its
 byte strobes and tagged with the register, and the transfer completes without
@@ -347,8 +350,9 @@ Registers
      - build
      - [2:0] ports built (``NUM_PORTS``), [5:4] LATCH inputs built
        (``NUM_LATCH``), [8] SYNC1 built, [9] fine codes built, [10] holdover
-       built, [11] loop differences built, [23:16] version (0x01), [31:24]
-       magic number (0xDC)
+       built, [11] loop differences built, [23:16] version, major in
+       [23:20] and minor in [19:16] (0x10, release 1.0), [31:24] magic
+       number (0xDC)
    * - 0x004
      - ``CTRL``
      - RW
@@ -381,8 +385,8 @@ Registers
      - 0
      - System time fraction, 2^-32 ns, stored at the last ``SYSTIME_LO`` read
 
-Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC01_0F24 in the
-default build and 0xDC01_0001 in the minimal build. ``CTRL`` drives the servo,
+Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC10_0F24 in the
+default build and 0xDC10_0001 in the minimal build. ``CTRL`` drives the servo,
 the monitor and the datagram engine (sections `Drift servo and monitor`_ and
 `Time-datagram engine`_).
 
@@ -392,9 +396,14 @@ Interrupts
 Every interrupt source pulses an event for one clock. The event sets its bit in
 ``IRQ_STATUS`` at the end of that clock, and the bit stays set until the host
 writes a one to it. When an event and a clear of the same bit meet in one clock,
-the bit stays set. ``o_irq`` is a register that holds the OR of
-``IRQ_STATUS`` and ``IRQ_ENABLE``. It rises two clocks after the event clock,
-and it is low in the clock after a transfer that clears the last enabled bit.
+the bit stays set. ``o_irq`` is a register that is high when at least one bit
+is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. For an enabled bit it rises
+two clocks after the event clock. A host write of ``IRQ_STATUS`` or
+``IRQ_ENABLE`` that is on the register path in clock c changes the bits at the
+end of clock c, and ``o_irq`` follows in clock c + 2, the clock after the
+transfer completes. A clear of the last enabled bit therefore takes ``o_irq``
+low in that clock, and so does a write that disables it, while enabling a bit
+that is already set raises ``o_irq`` there.
 
 .. list-table::
    :header-rows: 1
@@ -454,24 +463,31 @@ that is not built never sets its bit.
 Reset
 ~~~~~
 
-While ``i_rst_n`` is low, ``o_pready``, ``o_pslverr`` and ``o_irq`` are held low
-in every clock, the first clock of reset included, so no transfer completes
-during reset. The control and interrupt registers clear, and the staging and
-the snapshot are emptied. A transfer whose setup phase falls in the first clock
-after reset completes normally, in three clocks.
+No transfer completes during reset, because ``o_pready`` is low in every clock
+of reset (section `Clock, reset and time`_). The control and interrupt
+registers clear, and the staging and the snapshot are emptied. A transfer whose
+setup phase falls in the first clock after reset completes normally, in three
+clocks.
 
 A transfer that is still in its access phase when reset is asserted is not
 completed during reset. The host port takes it up again in the first clock after
-reset, as if that clock were its setup phase, and completes it two clocks later.
-A write of such a transfer lands after reset. The same holds for a transfer
-whose setup phase falls in a clock of reset, the first and the last one
-included: it completes at the edge that ends the second clock after reset.
+reset, as if that clock were its setup phase, and completes it at the edge that
+ends the third clock after reset, as it would complete a transfer set up in the
+first clock after reset. A write of such a transfer lands after reset. The same
+holds for a transfer whose setup phase falls in a clock of reset, the first and
+the last one included.
 
 Register map
 ~~~~~~~~~~~~
 
 Every register of the block, with its owner. Access is RW (read and write), RO
-(read only), WO (write only, reads zero) or W1C (write one to clear). The fields
+(read only), WO (write only, reads zero) or W1C (write one to clear). Two
+entries such as "RO, W1C" give the read and the write behaviour, and "write
+arms" or "write clears" means that a write of any byte acts, whatever its data.
+A read changes no register. A host read changes only the snapshot and the
+stored fraction of the host interface (`64-bit registers`_), and a datagram
+read only the snapshot of the datagram engine (section `Time-datagram
+engine`_). The fields
 are in the owner's section. An address that is not in this table returns an
 error.
 

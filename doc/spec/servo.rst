@@ -103,10 +103,12 @@ difference with ``i_tdiff_valid`` high in clock j is decided in clock j + 1. A
 step strobe in clock s and the value of ``CTRL`` in clock d are acted on in
 that same clock.
 
-Every trim write, an update or a free-run move, uses the trim presented at
-``o_trim`` in the clock after its decision clock, and its own trim is presented
-seven clocks after its decision clock. For a difference in clock j that is
-exactly ``SERVO_LATENCY`` (8) clocks:
+Every trim write, an update or a free-run move, starts in the clock after its
+decision clock. It uses the trim presented at ``o_trim`` in that clock, and the
+values of ``TRIM_CLAMP``, ``HOST_TRIM``, ``SERVO_GAIN`` and the slew limit in
+force in that clock, so a write on the register path in the decision clock
+counts for it. Its own trim is presented seven clocks after its decision clock.
+For a difference in clock j that is exactly ``SERVO_LATENCY`` (8) clocks:
 
 .. list-table::
    :header-rows: 1
@@ -116,9 +118,10 @@ exactly ``SERVO_LATENCY`` (8) clocks:
    * - j
      - ``i_tdiff_valid`` high with e
    * - j + 1
-     - Decision: state, count, timer, phase alarm, gains and slew limit
+     - Decision: state, count, timer and phase alarm
    * - j + 2
-     - New state, sticky bits and interrupt events show
+     - New state, sticky bits and interrupt events show. The update reads
+       its gains, clamp and slew limit
    * - j + 8
      - trim' first presented at ``o_trim``
    * - j + 9
@@ -126,13 +129,25 @@ exactly ``SERVO_LATENCY`` (8) clocks:
    * - j + 10
      - Frequency alarm bit and event show
 
+The datagram engine holds e on ``i_tdiff`` from the clock of
+``i_tdiff_valid`` through the next four clocks (section `Time-datagram
+engine`_). The monitor compares e there and the update reads it there in its
+first two clocks, so no copy of e is kept.
+
 Only one update runs at a time. A difference that arrives fewer than
 ``SERVO_SPACING`` (6) clocks after the last applied difference, while that
 difference's update is still running (it has not been discarded), is dropped
 and sets the sticky bit DROPPED. It changes nothing else, and it does not count
-as an applied difference anywhere in this section. Differences from the
-datagram engine are at least a frame apart, so this happens only when the
-datagram interface breaks its spacing rule.
+as an applied difference anywhere in this section.
+
+Note that the datagram engine never delivers two differences that close
+together, whatever the byte interface does. It delivers a difference 43 clocks
+after the frame end that completes it and drops a frame end that comes before
+the previous delivery, so deliveries are at least 44 clocks apart. It also
+drops a difference whose delivery clock carries a step strobe. The drop for
+spacing and the drop of a difference that arrives with a step (rule 3 below)
+are therefore never reached in the block, and only a testbench that drives
+the monitor directly can reach them.
 
 When a step or a change of state is decided in clock d, every earlier update
 or move that would present its trim in clock d + 2 or later is discarded. A
@@ -262,7 +277,8 @@ move computes
 
    trim' = clamp(clamp(HOST_TRIM, -C, C), trim - SLEW_ACQ, trim + SLEW_ACQ)
 
-and leaves the integrator and the windup flag alone. A move is made even when
+with the values in force in the clock after its decision clock, and leaves the
+integrator and the windup flag alone. A move is made even when
 the trim already equals the target, and it then changes nothing. A host write
 of ``HOST_TRIM`` therefore never moves the trim by more than ``SLEW_ACQ`` at
 once, and a node returns toward ``HOST_TRIM`` at that rate from whatever trim
@@ -328,7 +344,10 @@ Registers
 
 A write on the register path in clock w changes the register from clock w + 1.
 Only host writes change these registers. Datagram reads return the same values
-as host reads. Bits not listed read as zero and ignore writes.
+as host reads. Bits not listed read as zero and ignore writes. The limits on
+\|e\| are set in whole nanoseconds, so their fraction bits [7:0] are fixed and
+ignore writes. Every comparison with \|e\| uses the register value as it
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -362,7 +381,7 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``TRIM_CLAMP``
      - RW
      - 4,026,531
-     - [22:0] frequency clamp, used up to 4,026,531
+     - [21:0] frequency clamp, used up to 4,026,531
    * - 0x070
      - ``SLEW_ACQ``
      - RW
@@ -377,17 +396,17 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``LOCK_THRESH``
      - RW
      - 512
-     - [15:0] lock threshold, 2^-8 ns
+     - [15:0] lock threshold, 2^-8 ns. Bits [7:0] read as zero
    * - 0x07C
      - ``UNLOCK_THRESH``
      - RW
      - 25,600
-     - [23:0] unlock threshold, 2^-8 ns
+     - [23:0] unlock threshold, 2^-8 ns. Bits [7:0] read as zero
    * - 0x080
      - ``LOCK_COUNT``
      - RW
      - 16
-     - [15:0] consecutive differences to lock
+     - [7:0] consecutive differences to lock
    * - 0x084
      - ``REF_TIMEOUT``
      - RW
@@ -402,12 +421,13 @@ as host reads. Bits not listed read as zero and ignore writes.
      - ``PHASE_ALARM``
      - RW
      - 0xFFFF_FFFF
-     - [31:0] phase alarm limit, 2^-8 ns
+     - [31:0] phase alarm limit, 2^-8 ns. Bits [7:0] read as ones
    * - 0x090
      - ``FREQ_ALARM``
      - RW
      - 4,026,531
-     - [22:0] frequency alarm limit, trim units
+     - [21:0] frequency alarm limit, trim units. Values above 4,026,531
+       never raise the alarm
 
 The registers sit in pairs in 8-byte groups from 0x060 to 0x08F. The group at
 0x090 holds ``FREQ_ALARM`` alone, and 0x094 is not mapped.

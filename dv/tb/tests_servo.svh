@@ -20,8 +20,6 @@ odc_host_model   svmodel;
 odc_fpu          servo_fpu;
 bit              servo_env_on = 1'b0;
 bit              servo_irq_check_en = 1'b0;
-longint unsigned servo_latency = 0;
-longint unsigned servo_latency4 = 0;
 servo_frame_t    servo_frames              [$];
 longint unsigned servo_irq_checked;
 longint unsigned servo_last_arrival;
@@ -40,7 +38,7 @@ always @(posedge clk) begin
   longint unsigned now_edge;
   logic            expected;
   bit              known;
-  if (servo_env_on && servo_latency4 != 0 && tb_if.rst_n === 1'b1 && rst_n_prev === 1'b1) begin
+  if (servo_env_on && tb_if.rst_n === 1'b1 && rst_n_prev === 1'b1) begin
     now_edge = tb_if.cycle + 1;
     servo_take_frames(now_edge);
     svmodel.irq_output(now_edge, expected, known);
@@ -57,8 +55,10 @@ always @(posedge clk) begin
 end
 
 // Take the compensated time of each frame at its end, and decide its
-// difference once its result clock has passed: a step strobe from the start
-// of frame to the result clock drops it
+// difference once its delivery clock has passed: a step strobe from the start
+// of frame to the delivery clock drops it. A strobe up to the frame end sets
+// STALE at the frame end, a later one in the delivery clock, and the error
+// event follows one clock after the bit.
 function automatic void servo_take_frames(longint unsigned now_edge);
   foreach (servo_frames[k]) begin
     if (!servo_frames[k].comp_taken && servo_frames[k].end_edge < now_edge) begin
@@ -72,20 +72,25 @@ function automatic void servo_take_frames(longint unsigned now_edge);
     servo_frame_t    item;
     longint unsigned arrival;
     bit              stale;
+    bit              stale_at_end;
     ts_t             diff;
     item = servo_frames.pop_front();
     arrival = servo_arrival(item);
     stale = 1'b0;
+    stale_at_end = 1'b0;
     foreach (svmodel.time_base.strobe_edges[k]) begin
       if (svmodel.time_base.strobe_edges[k] >= item.sof_edge &&
           svmodel.time_base.strobe_edges[k] <= arrival)
         stale = 1'b1;
+      if (svmodel.time_base.strobe_edges[k] >= item.sof_edge &&
+          svmodel.time_base.strobe_edges[k] <= item.end_edge)
+        stale_at_end = 1'b1;
     end
     if (stale) begin
       chk.note($sformatf(
                "difference of clock %0d dropped: a step landed after its start of frame", arrival));
       servo_stale++;
-      svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+      svmodel.add_irq_event((stale_at_end ? item.end_edge : arrival) + 1, 15'(1) << IRQ_DG_ERR);
       continue;
     end
     diff = odc_frame_model::tdiff_job(item.comp, item.written, item.four_byte);
@@ -99,7 +104,7 @@ function automatic void servo_take_frames(longint unsigned now_edge);
              ),
              arrival
              ));
-    if (!odc_frame_model::fits32(diff)) svmodel.irq_event_window(15'(1) << IRQ_DG_ERR, arrival + 8);
+    if (!odc_frame_model::fits32(diff)) svmodel.add_irq_event(arrival + 1, 15'(1) << IRQ_DG_ERR);
     svmodel.servo_difference(arrival, odc_frame_model::saturate32(diff));
     servo_last_arrival = arrival;
     servo_last_tdiff   = int'($signed(odc_frame_model::saturate32(diff)));
@@ -107,9 +112,9 @@ function automatic void servo_take_frames(longint unsigned now_edge);
   end
 endfunction
 
-// A 4-byte difference takes one sequencer operation less than an 8-byte one
+// The difference of a good frame end reaches the servo in its delivery clock
 function automatic longint unsigned servo_arrival(servo_frame_t item);
-  return item.end_edge + (item.four_byte ? servo_latency4 : servo_latency);
+  return item.end_edge + odc_frame_model::TDIFF_DELIVERY;
 endfunction
 
 // Copy the model's time of an edge into the frame time line, so the frame
@@ -214,14 +219,17 @@ task automatic servo_load(logic [63:0] value);
   fmodel.step(apb.last.done_edge + 2, apb.last.done_edge + 2);
 endtask
 
-// Offset write, whose step lands at a clock the specification leaves to the
-// sequencer; wait until it has landed
-task automatic servo_offset(logic [63:0] value);
+// Offset write; its step lands three clocks after the high word is on the
+// path, so path names that clock, or 0 for the next free one
+task automatic servo_offset(logic [63:0] value, longint unsigned path = 0);
   servo_write(REG_OFFSET_LO, value[31:0]);
+  if (path != 0) clk_rst.before_edge(path - 1);
   servo_write(REG_OFFSET_HI, value[63:32]);
+  if (path != 0)
+    chk.check(apb.last.done_edge - 1 == path, $sformatf(
+              "OFFSET_HI on the path in clock %0d, wanted %0d", apb.last.done_edge - 1, path));
   fmodel.host_write_offset(apb.last.done_edge - 1, value);
   frame_take_steps();
-  clk_rst.clocks(svmodel.OFFSET_WINDOW + 4);
 endtask
 
 // Frames
@@ -229,13 +237,14 @@ endtask
 // Schedule a frame whose 8-byte (or 4-byte) reference write makes a
 // difference near e_target; returns the edge that samples its frame end
 function automatic longint unsigned servo_frame_at(longint unsigned sof_edge,
-                                                   longint signed e_target, bit four_byte = 1'b0);
+                                                   longint signed e_target, bit four_byte = 1'b0,
+                                                   int code_choice = -1);
   odc_datagram_t       dgs        [$];
   servo_frame_t        item;
   ts_t                 comp;
   ts_t                 written_ts;
   logic          [3:0] code;
-  code = 4'($urandom);
+  code = (code_choice < 0) ? 4'($urandom) : 4'(code_choice);
   comp = frame_predict_comp(sof_edge, code);
   written_ts = comp - ts_t'(e_target) - ts_t'(8'h80);
   item.sof_edge = sof_edge;
@@ -288,10 +297,12 @@ task automatic servo_dg_reads(string what);
   foreach (strobe[k]) begin
     logic [63:0] group_data;
     longint unsigned path;
+    int first;
     clk_rst.before_edge(strobe[k] + DG_RD_LATENCY);
 
     // The first byte of a group reads it on the path two clocks after its strobe
-    path = strobe[k-int'(addr[k][2:0])] + 2;
+    first = k - int'(addr[k][2:0]);
+    path = strobe[first] + 2;
     group_data = svmodel.peek_group(addr[k][11:3], path);
     if (addr[k] >= REG_FREQ_ALARM + 12'h4) group_data[63:32] = '0;
     chk.check_eq($sformatf("%s datagram read of 0x%03h", what, addr[k]), tb_if.dg_rdata,
@@ -346,8 +357,7 @@ endtask
 
 // Set up
 
-// Reset the block and the models, then measure the clocks from a frame end
-// to the difference reaching the servo
+// Reset the block and the models
 task automatic servo_setup(logic [14:0] irq_enable = SERVO_IRQ_BITS);
   if (svmodel == null)
     svmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
@@ -359,44 +369,8 @@ task automatic servo_setup(logic [14:0] irq_enable = SERVO_IRQ_BITS);
   frame_setup();
   svmodel.reset(frame_reset_edge);
   servo_env_on = 1'b1;
-  if (servo_latency == 0) begin
-    servo_calibrate(1'b0);
-    servo_calibrate(1'b1);
-    chk.check(servo_latency4 + 1 == servo_latency,
-              "a 4-byte difference arrives one clock before an 8-byte one");
-  end
   servo_write(REG_IRQ_ENABLE, 32'(irq_enable));
   servo_irq_check_en = 1'b1;
-endtask
-
-// The clock of an applied difference is the TIME_DIFF event, two clocks
-// before o_irq rises. It is fixed by the datagram engine and the sequencer,
-// so one frame measures it for the run.
-task automatic servo_calibrate(bit four_byte);
-  longint unsigned end_edge;
-  longint unsigned rise;
-  servo_write(REG_IRQ_ENABLE, 32'(1) << IRQ_TIME_DIFF);
-  end_edge = servo_frame_at(servo_next_sof(), 0, four_byte);
-  rise = 0;
-  while (rise == 0 && tb_if.cycle < end_edge + SEQ_BUDGET + 20) begin
-    @(posedge clk);
-    if (tb_if.irq === 1'b1) rise = tb_if.cycle + 1;
-  end
-  chk.check(rise > end_edge + 2 && rise <= end_edge + SEQ_BUDGET + 3, $sformatf(
-            "TIME_DIFF event within the sequencer's budget after the frame end at %0d", end_edge));
-  if (rise <= end_edge + 2) $fatal(1, "servo_calibrate: no TIME_DIFF event");
-  if (four_byte) servo_latency4 = rise - 2 - end_edge;
-  else servo_latency = rise - 2 - end_edge;
-  chk.note($sformatf(
-           "a %0d-byte difference reaches the servo %0d clocks after its frame end",
-           four_byte ? 4 : 8,
-           rise - 2 - end_edge
-           ));
-
-  // Hand the calibration frame to the model and clear its event
-  servo_take_frames(rise);
-  clk_rst.clocks(2);
-  servo_write(REG_IRQ_STATUS, 32'h7FFF);
 endtask
 
 task automatic servo_finish(string what);
@@ -518,6 +492,11 @@ task automatic servo_freerun();
   interval = 60;
   servo_write(REG_SLEW_ACQ, slew);
   servo_write(REG_FREERUN_INTERVAL, interval);
+
+  // Wait for the first move, 16,667 clocks after reset, so every target
+  // below runs at the programmed interval
+  chk.note($sformatf("first free-run move due in clock %0d", svmodel.servo.move_due));
+  clk_rst.before_edge(svmodel.servo.move_due + 2);
   foreach (targets[k]) begin
     if (k == 3) servo_write(REG_TRIM_CLAMP, 1_500_000);
     if (k == 4) begin
@@ -619,40 +598,52 @@ task automatic servo_lock();
   servo_finish("lock");
 endtask
 
-// Difference of the last scheduled frame, known once its start of frame has
-// been stamped
-task automatic servo_diff_known(longint signed e_target, output longint unsigned arrival,
-                                output longint e_abs);
-  ts_t diff;
-  servo_diff(e_target, arrival);
-  clk_rst.before_edge(servo_frames[$].sof_edge + 2);
-  diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written,
-                                    servo_frames[$].four_byte);
-  e_abs = longint'($signed(odc_frame_model::saturate32(diff)));
-  if (e_abs < 0) e_abs = -e_abs;
+// Frame whose difference is exactly e: DELAY takes the fraction that makes
+// the compensated time of the frame end in the fraction that e needs
+task automatic servo_diff_exact(longint signed e, output longint unsigned arrival);
+  longint unsigned sof;
+  logic      [3:0] code;
+  ts_t             t0;
+  logic     [31:0] delay_value;
+  logic     [31:0] seen;
+  ts_t             diff;
+  sof  = servo_next_sof() + 10;
+  code = 4'($urandom);
+  t0   = frame_predict_comp(sof, code) + ts_t'(fmodel.delay);
+  delay_value = {fmodel.delay[31:8], t0[7:0] - 8'(e + 128)};
+  frame_write_delay(delay_value);
+  void'(servo_frame_at(sof, e, 1'b0, code));
+  arrival = servo_arrival(servo_frames[$]);
+  clk_rst.before_edge(sof + 2);
+  diff = odc_frame_model::tdiff_job(fmodel.frame_comp, servo_frames[$].written, 1'b0);
+  seen = odc_frame_model::saturate32(diff);
+  chk.check(longint'($signed(seen)) == e, $sformatf(
+            "difference exactly %0d as planned, seen %0d", e, $signed(seen)));
 endtask
 
-// Thresholds and alarm limits equal to the value they compare with, and one below
+// Thresholds and alarm limits equal to |e| and one unit either side of it.
+// The thresholds hold whole nanoseconds and the phase limit reads 255 in its
+// fraction, so each difference is placed on one of those values.
 task automatic servo_bounds();
   longint unsigned arrival;
-  longint e_abs;
   longint trim_abs;
   servo_setup();
   servo_write(REG_CTRL, 32'h1);
   servo_program(32'h0208_0409, 161_000, 8_000, 16'd1, 24'h10_0000);
   servo_update(-3_000, "acquire");
   for (int k = 0; k < 2; k++) begin
-    chk.note(k == 0 ? "lock threshold equal to |e|" : "lock threshold one above |e|");
-    servo_diff_known(-(400 + k * 300), arrival, e_abs);
-    servo_write(REG_LOCK_THRESH, e_abs + k);
-    servo_write(REG_PHASE_ALARM, e_abs - k);
+    chk.note(k == 0 ? "lock threshold equal to |e|, phase limit one below" :
+                      "lock threshold one above |e|, phase limit equal");
+    servo_diff_exact(-(512 - k), arrival);
+    servo_write(REG_LOCK_THRESH, 512);
+    servo_write(REG_PHASE_ALARM, 256);
     clk_rst.before_edge(arrival - 2);
     servo_observe(arrival, "lock threshold");
   end
   for (int k = 0; k < 2; k++) begin
     chk.note(k == 0 ? "unlock threshold equal to |e|" : "unlock threshold one below |e|");
-    servo_diff_known(-(5_000 + k * 300), arrival, e_abs);
-    servo_write(REG_UNLOCK_THRESH, e_abs - k);
+    servo_diff_exact(-(5_120 + k), arrival);
+    servo_write(REG_UNLOCK_THRESH, 5_120);
     clk_rst.before_edge(arrival - 2);
     servo_observe(arrival, "unlock threshold");
   end
@@ -892,6 +883,187 @@ task automatic servo_meet();
   end
 endtask
 
+// Offset steps with the servo enabled on a follower. An OFFSET write on the
+// path in clock w steps the time in clock w + 3, so each case places the high
+// word to land the step strobe in a chosen clock.
+
+// Offset step by delta ns with its strobe in clock strobe
+task automatic servo_offset_step_at(longint signed delta, longint unsigned strobe, string what);
+  chk.note($sformatf("%s: offset step of %0d ns landing in clock %0d", what, delta, strobe));
+  servo_offset(fmodel.offset + 64'(delta), strobe - 3);
+endtask
+
+// Frame with a reference write at a chosen start; returns its delivery clock
+function automatic longint unsigned servo_frame_arrival(longint unsigned sof,
+                                                        longint signed e_target,
+                                                        bit four_byte = 1'b0);
+  void'(servo_frame_at(sof, e_target, four_byte));
+  return servo_arrival(servo_frames[$]);
+endfunction
+
+// State and trim in the clocks that are still ahead, then every register
+// of the case once the difference has settled
+task automatic servo_offset_observe(longint unsigned a, string what);
+  if (tb_if.cycle + 2 <= a + 2)
+    servo_check(REG_SERVO_STATUS, {what, " status after the decision"}, a + 2);
+  if (tb_if.cycle + 2 <= a + 9) servo_check(REG_TRIM, {what, " trim when first read"}, a + 9);
+  if (tb_if.cycle + 2 <= a + 12)
+    servo_check(REG_SERVO_STATUS, {what, " status with the frequency alarm"}, a + 12);
+  if (tb_if.cycle + 1 < a + 20) clk_rst.before_edge(a + 20);
+  servo_check_all(what);
+  frame_check_reg({what, " TIME_DIFF"}, REG_TIME_DIFF);
+  frame_check_reg({what, " DG_STATUS"}, REG_DG_STATUS);
+  frame_clear_dg_status();
+endtask
+
+// Follower in acquire with a long lock count, so every case starts alike
+task automatic servo_offset_start();
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, 161_000, 8_000, 16'd100, 24'h10_0000);
+  servo_write(REG_PHASE_ALARM, 60_000);
+  servo_write(REG_FREQ_ALARM, 300_000);
+  servo_update(-30_000, "acquire");
+endtask
+
+// An offset step meeting a difference: before the frame, inside it, at its
+// end, on the way to the servo, in its delivery clock and in the clock the
+// monitor decides it. A datagram OFFSET write in the frame of the reference
+// write drops its difference unless it leaves OFFSET as it was.
+task automatic servo_offset_diff();
+  string names[$] = '{"before the start of frame", "at the start of frame", "in mid-frame",
+                      "at the frame end", "after the frame end", "before the delivery clock",
+                      "in the delivery clock", "in the decision clock"};
+  foreach (names[k]) begin
+    longint unsigned sof;
+    longint unsigned a;
+    longint unsigned strobe;
+    servo_offset_start();
+    sof = tb_if.cycle + 30;
+    a = servo_frame_arrival(sof, 4_000 - k * 1_000, k % 2 == 1);
+    case (k)
+      0: strobe = sof - 1;
+      1: strobe = sof;
+      2: strobe = sof + 20;
+      3: strobe = servo_last_end;
+      4: strobe = servo_last_end + 1;
+      5: strobe = a - 1;
+      6: strobe = a;
+      default: strobe = a + 1;
+    endcase
+    servo_offset_step_at((k % 2 == 0) ? 5 : -3, strobe, names[k]);
+    servo_offset_observe(a, {"offset step ", names[k]});
+    servo_update(-200, "next difference");
+    servo_finish("offset and difference");
+  end
+
+  // Datagram OFFSET commits in the frame of the reference write
+  for (int k = 0; k < 3; k++) begin
+    odc_datagram_t   dgs [$];
+    servo_frame_t    item;
+    ts_t             comp;
+    ts_t             written_ts;
+    logic            [3:0] code;
+    logic            [63:0] new_offset;
+    longint unsigned sof;
+    servo_offset_start();
+    new_offset = (k == 2) ? fmodel.offset : fmodel.offset + 64'(7 * (k + 1));
+    chk.note($sformatf("datagram OFFSET write of %0d ns in the frame of a reference write%s",
+                       new_offset, k == 1 ? ", with DELAY" : ""));
+    sof = servo_next_sof();
+    code = 4'($urandom);
+    comp = frame_predict_comp(sof, code);
+    written_ts = comp - ts_t'(2_000) - ts_t'(8'h80);
+    item.sof_edge = sof;
+    item.written = written_ts[71:8];
+    item.four_byte = 1'b0;
+    item.comp = '0;
+    item.comp_taken = 1'b0;
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, item.written, 8, 0));
+    dgs.push_back(frame_dg_write(REG_OFFSET_LO, new_offset, 8, 10));
+    if (k == 1) dgs.push_back(frame_dg_write(REG_DELAY, 64'(fmodel.delay), 4, 20));
+    item.end_edge = frame_send(sof, code, dgs, 26, 1'b1, servo_fpu);
+    servo_frames.push_back(item);
+    servo_last_end = item.end_edge;
+
+    // The commit is on the path two clocks after the frame end, three after a
+    // DELAY commit, and the host model learns of it as a datagram write
+    svmodel.dg_queue(item.end_edge + ((k == 1) ? 3 : 2), odc_host_model::DG_OFFSET, new_offset,
+                     8'hFF);
+    servo_offset_observe(servo_arrival(item), "datagram OFFSET write with a reference write");
+    servo_update(-200, "next difference");
+    servo_finish("datagram offset and difference");
+  end
+endtask
+
+// An offset step while an update runs, in every clock from the decision to
+// one after its trim is presented, and a step that meets a free-run move
+task automatic servo_offset_update();
+  for (int offset = 2; offset <= 9; offset++) begin
+    longint unsigned a;
+    servo_offset_start();
+    a = servo_frame_arrival(tb_if.cycle + 30, 20_000 - offset * 3_000);
+    servo_offset_step_at((offset % 2 == 0) ? -4 : 6, a + longint'(offset),
+                         $sformatf("%0d clocks after the delivery clock", offset));
+    servo_offset_observe(a, $sformatf("offset step at %0d", offset));
+    servo_update(-500, "update after the step");
+    servo_update(-300, "second update");
+    servo_finish("offset during an update");
+  end
+
+  // Enabled follower still in free-run: an offset step enters acquire and
+  // discards the move in flight, and the first update starts from -trim
+  for (int offset = 0; offset < 8; offset += 3) begin
+    longint unsigned move_clock;
+    servo_setup();
+    servo_write(REG_HOST_TRIM, 23'h08_0000);
+    servo_write(REG_SLEW_ACQ, 20_000);
+    servo_write(REG_FREERUN_INTERVAL, 8);
+    servo_write(REG_CTRL, 32'h1);
+    clk_rst.clocks(40);
+    move_clock = svmodel.servo.move_due;
+    while (move_clock < tb_if.cycle + 12) move_clock += 8;
+    chk.note($sformatf("free-run move decided in clock %0d, offset step %0d clocks later",
+                       move_clock, offset));
+    servo_offset_step_at(-9, move_clock + longint'(offset), "free-run move in flight");
+    clk_rst.clocks(12);
+    servo_check_all($sformatf("step %0d clocks after a move", offset));
+    servo_update(-2_000, "first update after the step");
+    servo_update(1_000, "second update");
+    servo_finish("offset during a move");
+  end
+endtask
+
+// An offset step around the loss of the reference: one clock before, in the
+// clock of the loss, after it, and later in holdover (or in free-run when
+// holdover is not built)
+task automatic servo_offset_holdover();
+  localparam int TIMEOUT = 600;
+  for (int offset = -1; offset <= 2; offset++) begin
+    longint unsigned lost;
+    servo_setup();
+    servo_write(REG_CTRL, 32'h1);
+    servo_program(32'h0208_0409, 161_000, 8_000, 16'd2, TIMEOUT);
+    servo_update(-40_000, "enter acquire");
+    servo_update(100, "small");
+    servo_update(100, "lock");
+    servo_update(-30, "track");
+
+    // The loss is decided R clocks after the decision clock of the last update
+    lost = servo_last_arrival + 1 + TIMEOUT;
+    servo_offset_step_at((offset % 2 == 0) ? 11 : -11, (offset == 2) ? lost + 300 : lost + longint'(offset),
+                         $sformatf("reference lost in clock %0d", lost));
+    servo_check(REG_SERVO_STATUS, "state after the step", tb_if.cycle + 4);
+    servo_check_all("after the step");
+    servo_check(REG_SERVO_STATUS, "state one timeout after the step",
+                servo_last_arrival + 1 + 2 * TIMEOUT + 320);
+    servo_check_all("one timeout after the step");
+    servo_update(-700, "reference back");
+    servo_update(-100, "next");
+    servo_finish("offset and holdover");
+  end
+endtask
+
 // Differences close to the closest spacing the byte interface allows (bytes
 // on consecutive clocks, the frame end in the clock after the last byte, 42
 // clocks from a start of frame to its first byte and from a frame end to the
@@ -935,14 +1107,14 @@ task automatic servo_spacing();
     sof = end_edge + 42;
   end
   chk.note($sformatf("16 differences %0d clocks apart", 88));
-  clk_rst.before_edge(end_edge + servo_latency + 20);
+  clk_rst.before_edge(end_edge + odc_frame_model::TDIFF_DELIVERY + 20);
   servo_check_all("after close differences");
   chk.check(svmodel.servo.dropped == 0, "no difference dropped at the byte-interface spacing");
   chk.check(svmodel.servo.updates >= 16, "every difference updated");
   servo_finish("spacing");
 endtask
 
-// Random differences, gains, clamps, slews, control changes and steps, with
+// Random differences, gains, clamps, slews, control changes, host and offset steps, with
 // reset in mid-run
 task automatic servo_random();
   int unsigned ops;
@@ -980,7 +1152,7 @@ task automatic servo_random();
                   ) == 0) ? $urandom : $urandom_range(200_000));
     end else if (pick < 74) begin
       servo_write(REG_LOCK_COUNT, $urandom_range(6));
-      servo_write(REG_LOCK_THRESH, $urandom_range(3_000));
+      servo_write(REG_LOCK_THRESH, 256 + $urandom_range(3_000));
       servo_write(REG_UNLOCK_THRESH, $urandom_range(100_000));
     end else if (pick < 78) begin
       servo_write(REG_REF_TIMEOUT, ($urandom_range(3) == 0) ? $urandom_range(9) : $urandom_range(
@@ -994,7 +1166,8 @@ task automatic servo_random();
     end else if (pick < 89) begin
       servo_write(REG_CTRL, ($urandom_range(2) == 0) ? $urandom_range(3) : 1);
     end else if (pick < 92) begin
-      servo_step(longint'($urandom_range(2_000)) - 1_000);
+      if ($urandom_range(1) == 0) servo_step(longint'($urandom_range(2_000)) - 1_000);
+      else servo_offset(fmodel.offset + 64'(longint'($urandom_range(2_000)) - 1_000));
     end else if (pick < 95) begin
       servo_write(REG_SERVO_STATUS, $urandom);
       servo_write(REG_IRQ_STATUS, $urandom);
@@ -1041,6 +1214,9 @@ task automatic run_servo_test(string name, output bit found);
     "servo_spacing": servo_spacing();
     "servo_bounds": servo_bounds();
     "servo_step_result": servo_step_result();
+    "servo_offset_diff": servo_offset_diff();
+    "servo_offset_update": servo_offset_update();
+    "servo_offset_holdover": servo_offset_holdover();
     "servo_random": servo_random();
     default: found = 1'b0;
   endcase

@@ -44,7 +44,9 @@ spacing violation sets SPACING and is otherwise processed as usual.
 
 | Point | Where it is settled | Test | RTL |
 |---|---|---|---|
-| A frame that writes `OFFSET` and makes a reference write | Time-datagram engine, Requests that meet | `frame_open_points`, `frame_ref_rw` | agrees |
+| A frame that writes `OFFSET` and makes a reference write: its own offset step drops the difference with STALE, unless the commit leaves `OFFSET` as it was | Time-datagram engine, Requests that meet | `frame_open_points`, `frame_ref_rw` | agrees |
+| A difference delivered in clock F + 43, `TIME_DIFF` read in that clock and the next, and a step strobe in the frame end clock, one clock after it, in the delivery clock and one clock after it | Time-datagram engine, Reference writes | `frame_tdiff_delivery` | agrees |
+| Each `OFFSET` write steps the time three clocks after it is on the register path | Time base, Load, step and offset step | `frame_meet`, `frame_random`, `servo_offset_diff` | agrees |
 | A read of system time between reads of one group | Time-datagram engine, Reads of other registers | `frame_open_points` | agrees |
 | A converter event exactly on an interval boundary (now >=) | Timestamps and phase codes | `frame_open_points` | agrees |
 | SPACING for a frame end in the clock of a start of frame | Time-datagram engine, Frame context | `frame_end_meets_sof` | agrees |
@@ -80,6 +82,28 @@ sends the second start of frame, because the unit asserts that spacing.
   `frame_group_unmapped_min_rs7` (seed 2, random start 7).
 - Status: resolved. The host interface and the time base now answer a group
   read at the unmapped word with the whole group, and both tests pass.
+
+## F5. A datagram arm that reaches the latches in the clock of an aborting start of frame is not lost
+
+- Rule: section Time-datagram engine, Staged writes: an arm byte sampled at
+  edge n followed by a port-0 start of frame sampled at edge n + 1 or n + 2
+  arms the frame that this start of frame opens. Section Port receive
+  latches, Busy slots and lost arms: an arm while the measurement of an
+  earlier frame still converts is lost and sets ARM_LOST.
+- Stimulus: `frame_arm_abort_same_clock`, default build, seed 1. Frame 1 is
+  armed by its RX_ARM byte at position 2. Port 1 returns one clock (second
+  round: two clocks) before a second RX_ARM byte at position 10, sampled at
+  edge n, so its conversion runs. A port-0 start of frame sampled at n + 2
+  aborts frame 1 in the clock in which the arm reaches the latches.
+- Expected: the arm belongs to the new frame and is lost, `RX_STATUS` 0x309
+  (DONE, ARM_LOST, VALID of ports 0 and 1), `RX_ARM` 0.
+- Seen: `RX_STATUS` 0x301, ARM_LOST stays clear. With the start of frame at
+  n + 1 (`frame_arm_abort`) ARM_LOST is set as expected.
+- Status: fixed in the port latches on the branch of the host and latch
+  review (the arm is no longer excluded in the clock of an accepted start of
+  frame). In a trial merge of that branch both tests pass. Until it is merged
+  here, `frame_arm_abort_same_clock_def` stays in the list as known. The
+  minimal build has no downstream port and passes.
 
 ## Run commands
 
