@@ -49,7 +49,9 @@ edges:
        (DR-1), steps in mid-frame, snapshots, a master on drifting
        oscillators, random frames, error paths that break the byte-interface
        rules on purpose (NOT_READY, OVERRUN, ARM_LOST), a byte with the frame
-       end
+       end, delivery of a difference in clock F + 43 with steps on either side
+       of the frame end and of the delivery clock, a datagram arm before an
+       aborting start of frame
    * - ``sync_*``
      - SYNC0 and SYNC1 edge times and fine codes in every mode, activation,
        refusals, a start rewritten during activation or already past, update
@@ -63,12 +65,15 @@ edges:
        saturated differences, free-run moves toward the host trim, lock and
        unlock, alarms and masking, holdover or free-run after a lost
        reference, ``CTRL`` changes, steps and control changes around an
-       update, DR-11, random runs with reset in mid-run
+       update, offset steps with the servo enabled on a follower against a
+       difference on its way, an update or a free-run move in flight and the
+       loss of the reference, DR-11, random runs with host and offset steps
+       and reset in mid-run
    * - ``latch_*``
      - LATCH timestamps against the model and the pin times in both modes,
        overrun, every meeting case of the LATCH section, reset, datagram
-       reads, random traffic, and four conversions within the 42-clock bound
-       beside frame, port, SYNC and offset jobs
+       reads, random traffic, and four conversions within the 42-clock budget
+       beside frame, port and SYNC jobs and host ``OFFSET`` writes
    * - ``irq_*``
      - Every interrupt source raised, masked and cleared, and the timing of
        the registered ``o_irq``
@@ -99,9 +104,15 @@ Loop model.
 Unit testbenches
 ----------------
 
-The time base, the sequencer, the port latches, the datagram engine, the servo
-and the SYNC generator also have unit testbenches in ``dv/unit``, whose expected values
-come from arithmetic written in the testbench from the specification. Several
+The time base, the sequencer, the port latches, the datagram engine, the servo,
+the monitor and the SYNC generator also have unit testbenches in ``dv/unit``,
+whose expected values come from arithmetic written in the testbench from the
+specification. The monitor's testbench (``dv/unit/servo/tb_monitor.sv``)
+drives the monitor and the servo directly. It releases reset with the servo
+enabled and reaches the two drops that the datagram engine keeps out of the
+block. The port latch test with spacing errors also covers a datagram arm lost
+in the clock of a start of frame, and a start of frame in the clock of the
+last frame result while a port capture waits. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
 does not fail the run.
@@ -120,14 +131,30 @@ exhaustive check of the SYNC placement rule.
      - Depth
    * - Time base ``prove``
      - The time equals a 96-bit reference counter on every tick, with
-       unconstrained loads, steps and offset steps, trims within the clamp
+       unconstrained loads, steps and ``OFFSET`` writes of any bytes over any
+       old ``OFFSET``, trims within the clamp
      - Unbounded (k-induction)
    * - Time base ``cover``
      - Each kind of request lands around a low-word wrap
      - 12
+   * - Datagram engine ``deadline``
+     - Every read strobe gives ``o_dg_rvalid`` exactly four clocks later and
+       in no other clock, with every input free (``a_read_latency``,
+       ``a_read_no_extra``)
+     - Unbounded (k-induction at 4)
+   * - Datagram engine ``data``
+     - Each read byte is the frame's compensated time (zero before it is
+       known), the byte of the register path's group, or zero outside a
+       frame, with the sequencer granting only requests and answering at
+       least two clocks after a grant (``a_time_byte``)
+     - Unbounded (k-induction at 6)
+   * - Datagram engine ``cover``
+     - A time byte from a known compensated time and a byte from the path are
+       reachable
+     - Cover, 12
    * - Sequencer ``prove``
      - For every source, with requests in any clock and one open job each:
-       the last result of every request comes within 42 clocks of it
+       the last result of every request comes within 40 clocks of it
        (``a_budget``), grants go only to requesters, one at a time and never
        in reset (``a_gnt_req``, ``a_gnt_one``, ``a_gnt_reset``), no source
        with a job open is granted again (``a_gnt_fresh``), and no result
@@ -136,7 +163,7 @@ exhaustive check of the SYNC placement rule.
      - Unbounded (k-induction at 48)
    * - Sequencer ``spaced``
      - As ``prove``, with requests of the frame job and the time difference at
-       least 42 clocks apart: the last result within 40 clocks
+       least 42 clocks apart: the last result within 38 clocks
        (``a_budget_spaced``)
      - Unbounded (k-induction at 48)
    * - SYNC ``coarse`` and ``fine``
@@ -176,6 +203,11 @@ exhaustive check of the SYNC placement rule.
        a negative trim from a lone positive difference and a discarded update
        are reachable
      - Cover, 20
+
+Each sequencer bound is tight: the same proofs run one clock short (tasks
+``cut`` and ``spaced_cut`` of ``dv/formal/seq/odc_seq.sby``, outside
+``make formal`` because they are expected to fail) fail at that clock, and the
+sequencer unit test reaches both worst cases exactly.
 
 Every property of the SYNC channel proofs is also a concurrent assertion at
 the end of ``odc_sync_chan``, so every test that runs the SYNC generator
@@ -412,16 +444,40 @@ index a queue through a variable instead of an expression, the time model
 takes ``nominal()`` into a variable before its ``case``, and the time base
 unit testbench assigns its random trim with a blocking assignment.
 
+Gate level and layout
+---------------------
+
+``dv/gls/tb_gls.sv`` runs the host tests of the top-level testbench on a
+synthesized netlist, with the build's parameters for the expected values.
+Every register starts unknown, and from the second clock of reset to the end
+of the test the testbench checks in every clock that ``o_pready``,
+``o_pslverr``, ``o_irq``, ``o_sync0``, ``o_sync1``, both fine codes and
+``o_dg_rvalid`` are known. ``make gls`` runs ``host_reset_values`` and
+``host_random_dg`` on both builds with the cell models of the ASAP7 platform
+and no timing. ``make pnr`` lays out both builds whole, checks routing, router
+DRC, gaps in the constraints and setup and hold slack at both corners, proves
+each routed netlist equal to its RTL and runs the gate-level tests. These runs
+are outside CI.
+
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults, drawn per unit by
-``dv/mutants/draw.sh`` with the seed ``otley-dc`` (half in control logic) and
-committed before the first run: thirty for the first units and four each for
-the servo, the monitor and the LATCH unit when they were added. These are deliberate test faults. Each is
-applied to a copy of the RTL, never to the product, and run against its listed
-tests until one fails. A wall-clock time-out or a build error does not count
-as a kill. Two survivors are waived as equivalent, each with its reason in the
-table. Three rows of the later draw (M36, M37, M42) survived their tests, are
-believed equivalent and are not joined. They are listed in the README's known
-issues.
+``dv/mutants/draw.sh`` (half in control logic) and committed before the first
+run: thirty for the first units with the seed ``otley-dc``, and four each for
+the servo, the monitor and the LATCH unit when they were added. These are
+deliberate test faults. Each is applied to a copy of the RTL, never to the
+product, and run against its listed tests until one fails. A wall-clock
+time-out or a build error does not count as a kill. A row whose line was later
+replaced leaves the table with a note in its header, and its unit's share is
+drawn again with a new seed, so the table keeps 43 rows, all run by
+``make mutants``. Forty are killed by their tests. Three are proved equivalent
+by eqy, run from the mutant script in the mutant's tree against the unchanged
+sources: M29 (a SYNC operand default that the sequencer never reads, on the
+SYNC generator and the sequencer with the other units as identical black
+boxes), M36 (a monitor reset value that is masked, with both monitors started
+from the state after one reset clock, which is exact because every monitor
+register is reset) and M42 (a LATCH operand default that the sequencer masks,
+on the LATCH unit and the sequencer as the top level joins them). Each proof
+setup was checked against a planted fault that is not equivalent, which it
+rejects. No row is waived.
