@@ -177,10 +177,9 @@ class odc_frame_model;
   int unsigned                     frame_count;
   longint unsigned                 access_edge;
 
-  // Datagram arm on its way to the port latches, which it reaches two clocks
-  // after its byte, after a port-0 start of frame of that clock
-  bit                              arm_pending;
-  longint unsigned                 arm_edge;
+  // Datagram arms on their way to the port latches, each of which reaches
+  // them two clocks after its byte, after a port-0 start of frame of that clock
+  longint unsigned                 arm_edges         [        $];
 
   // Difference waiting for its delivery clock
   bit                              diff_pending;
@@ -283,8 +282,7 @@ class odc_frame_model;
     frame_local = '0;
     frame_count = 0;
     access_edge = 0;
-    arm_pending = 1'b0;
-    arm_edge = 0;
+    arm_edges.delete();
     diff_pending = 1'b0;
     diff_sof_edge = 0;
     diff_deliver = 0;
@@ -713,6 +711,7 @@ class odc_frame_model;
     predicted = rd;
     rdata = 8'h00;
     resolve(at_edge + 2);
+    advance(at_edge);
     if (!frame_open) return rdata;
     if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
 
@@ -736,6 +735,10 @@ class odc_frame_model;
           snap_group = addr[11:3];
           snap_data  = group_value(addr, snap_known);
           if (at_edge + 2 < settle[addr[11:3]]) snap_known = 1'b0;
+
+          // Leave the port-latch groups open while an earlier arm is still
+          // on its way, because the group is read after that arm lands
+          if (arm_edges.size() != 0 && addr >= REG_RX_ARM && addr < REG_FWD1) snap_known = 1'b0;
         end
         rdata = snap_data[8*addr[2:0]+:8];
         predicted = snap_known;
@@ -755,8 +758,7 @@ class odc_frame_model;
         stage_offset_mask[addr[2:0]] = 1'b1;
       end else if (addr >= REG_RX_ARM && addr < REG_RX_ARM + 4) begin
         access_edge = at_edge;
-        arm_pending = 1'b1;
-        arm_edge = at_edge + 2;
+        arm_edges.push_back(at_edge + 2);
       end else begin
         if (dg_ignored != 16'hFFFF) dg_ignored++;
         dg_error(7, at_edge);
@@ -765,13 +767,10 @@ class odc_frame_model;
     return rdata;
   endfunction
 
-  // Deliver a datagram arm whose clock has come, once every event sampled at
-  // that edge has been taken
+  // Deliver the datagram arms whose clock has come, after the start of frame
+  // sampled at that edge and before its byte
   function void advance(longint unsigned at_edge);
-    if (arm_pending && at_edge >= arm_edge) begin
-      arm_pending = 1'b0;
-      dg_arm(arm_edge);
-    end
+    while (arm_edges.size() != 0 && at_edge >= arm_edges[0]) dg_arm(arm_edges.pop_front());
   endfunction
 
   // Datagram arm of the current frame
