@@ -270,7 +270,8 @@ Fixed constants
      - Datagram read strobe to ``o_dg_rvalid``
    * - ``SEQ_BUDGET``
      - 42 clocks
-     - Longest time from a sequencer request to its last result
+     - Budget from a sequencer request to its last result, which every job
+       meets with two clocks to spare (section `Arithmetic sequencer`_)
    * - ``SYNC_GUARD_NS``
      - 256 ns
      - A SYNC target closer than this is late
