@@ -252,28 +252,28 @@ module odc_timebase
     running_r       <= i_rst_n;
   end
 
-  trim_in_clamp :
+  a_trim_in_clamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_trim <= TRIM_CLAMP_MAX) && (i_trim >= -TRIM_CLAMP_MAX));
 
-  applied_trim_in_clamp :
+  a_applied_trim_in_clamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (applied_trim <= TRIM_CLAMP_MAX) && (applied_trim >= -TRIM_CLAMP_MAX));
 
-  step_only_on_request :
+  a_step_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> $past(stage_valid, 2));
 
-  request_lands :
+  a_request_lands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid |-> ##2 o_step);
 
-  steady_increment :
+  a_steady_increment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     running_r && !o_step |-> time_now == time_expected_r);
 
-  upper_pair :
+  a_upper_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ns_hi_inc_r == ns_hi_r + ONE_NS);
 
-  addend_idle :
+  a_addend_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !land_r |-> addend_lo_r == ONE_NS);
 `endif
 
