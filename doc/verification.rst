@@ -132,7 +132,10 @@ exhaustive check of the SYNC placement rule.
    * - Time base ``prove``
      - The time equals a 96-bit reference counter on every tick, with
        unconstrained loads, steps and ``OFFSET`` writes of any bytes over any
-       old ``OFFSET``, trims within the clamp
+       old ``OFFSET``, trims within the clamp. In every simulation
+       ``a_steady_increment`` checks the increment in every clock without a
+       landing, and ``a_request_lands`` and ``a_step_only_on_request`` check
+       that each request lands, and only a request, in its stated clock
      - Unbounded (k-induction)
    * - Time base ``cover``
      - Each kind of request lands around a low-word wrap
@@ -196,7 +199,10 @@ exhaustive check of the SYNC placement rule.
      - Every change of the trim within the slew limit of its command, the trim
        within ±4,026,531 and within a clamp it was inside, the integrator
        bound, anti-windup, and from rest a lone positive difference never
-       moves the trim up (DR-2)
+       moves the trim up (DR-2). The same properties run in every simulation
+       as ``a_slew_limit``, ``a_trim_in_clamp``, ``a_trim_max``,
+       ``a_integ_bound``, ``a_windup_high``, ``a_windup_low`` and
+       ``a_lone_positive`` in ``odc_servo``
      - Unbounded (k-induction at 16)
    * - Servo ``cover``
      - A change by the full slew limit, an anti-windup hold, a clamped output,
