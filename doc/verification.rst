@@ -277,11 +277,11 @@ Subset
 The run takes these entries of ``dv/tests.list``:
 
 * every ``tb_top`` entry of every build that starts from reset and has no
-  build option of its own, except the two ``sync_jitter`` runs (227 of 275
+  build option of its own, except the two ``sync_jitter`` runs (237 of 288
   entries),
-* every unit testbench entry of the time base, port latches, datagram engine
-  and servo that starts from reset and has no build option of its own (11
-  entries),
+* every unit testbench entry of the time base, port latches, datagram engine,
+  servo and monitor that starts from reset and has no build option of its own
+  (12 entries),
 * ``line_holdover_def``, the only entry that loses the reference for 1,000
   cycles.
 
@@ -384,13 +384,14 @@ the report reads each bin's hit count from the merged coverage data.
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` (``JOBS=3`` on a shared 8-core machine): all
-239 entries pass, and 60 of 60 cover points are hit. The run took 16 minutes,
-of which 3 for the builds and 13.5 for ``line_holdover_def``, which runs
-alongside the other entries. The unhit points are the clear of
-``DG_IGNORED`` in the clock of an ignored byte in the datagram engine, and in
-the SYNC channel a load while a reported check is pending and a step in the
-clock of a job's last result.
+Measured with ``make coverage`` in ``make ci`` on a clean clone (8 cores): all
+250 entries of the subset pass, and 60 of 60 cover points are hit. The run took
+17 minutes, most of it for ``line_holdover_def``, which runs alongside the
+other entries. Six lines and four branches stay unhit: three lines in the
+sequencer, among them the bookkeeping of an assertion for a frame job and a
+time difference requested closer than the spacing rules allow, and in the SYNC
+channel a load while a reported check is pending and a step in the clock of a
+job's last result.
 
 .. list-table::
    :header-rows: 1
@@ -399,17 +400,17 @@ clock of a job's last result.
      - Lines
      - Branches
    * - Default
-     - 1,653 of 1,663 (99.4%)
-     - 579 of 594 (97.5%)
+     - 1,745 of 1,759 (99.2%)
+     - 591 of 603 (98.0%)
    * - Minimal
-     - 1,485 of 1,584 (93.8%)
-     - 500 of 548 (91.2%)
+     - 1,532 of 1,614 (94.9%)
+     - 485 of 515 (94.2%)
    * - Unit testbenches
-     - 571 of 574 (99.5%)
-     - 255 of 260 (98.1%)
+     - 714 of 767 (93.1%)
+     - 271 of 286 (94.8%)
    * - All builds merged, against 90%
-     - 1,659 of 1,663 (99.8%)
-     - 590 of 594 (99.3%)
+     - 1,753 of 1,759 (99.7%)
+     - 599 of 603 (99.3%)
 
 Verilator differences
 ~~~~~~~~~~~~~~~~~~~~~

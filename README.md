@@ -4,7 +4,7 @@ Otley-DC is the distributed-clock unit of an EtherCAT slave controller for servo
 nanosecond system time with a 32-bit fraction on one 533.33 MHz clock, stamps start-of-frame events at
 117 ps resolution, inserts its compensated time into passing datagrams, steers its rate to a reference with a
 hardware PI servo, drives SYNC outputs with fine delay codes and timestamps LATCH input edges. It is written
-in SystemVerilog and targets ASAP7.
+in SystemVerilog and targets ASAP7. This is release 1.0, and the `ID` register reports version 0x10.
 
 ```
      i_sof_valid/phase[4]       datagram bytes                 APB4
@@ -12,18 +12,18 @@ in SystemVerilog and targets ASAP7.
      +------v-------+         +------v-------+  shared   +------v-------+
      | port receive |<-delay--| time-datagram|<--------->| host         |--> o_irq
      | latches      |  offset | engine       |   path    | interface    |
-     +------+-------+         +--+--------+--+           +--^--------^--+
-            |  jobs / results    |        | time difference |        | register path
-     +------v--------------------v--+     v                 |        |
-     | arithmetic sequencer         |  +------------+  +----+----+   |
-     | (one 40-bit adder)           |  | monitor    |->| servo   |   |
-     +--^-----------^---------^-----+  +------------+  +----+----+   |
-        |           |         | offset step                 | trim   |
-  +-----+------+    |     +---v-------------------------+   |        |
-  | LATCH unit |    |     | time base 64.32             |<--+        |
-  +-----^------+    |     +-------------+---------------+            |
-        |        +--+-----------+       |                            |
-  i_latch[2]     | SYNC         |<------+----------------------------+
+     +------+-------+         +--+--------+--+           +--^---+----^--+
+            |  jobs / results    |        | time difference |   |    | register path
+     +------v--------------------v--+     v                 |   |    |
+     | arithmetic sequencer         |  +------------+  +----+----+  |
+     | (one 40-bit adder)           |  | monitor    |->| servo   |  | OFFSET, LOAD, STEP
+     +--^--------------^------------+  +------------+  +----+----+  |
+        |              |                                    | trim  |
+  +-----+------+       |      +-----------------------------v-------v--+
+  | LATCH unit |       |      | time base 64.32                        |
+  +-----^------+       |      +-------------------+--------------------+
+        |        +-----+--------+                 |
+  i_latch[2]     | SYNC         |<----------------+
                  | generator    |--> o_sync0/1 + fine codes
                  +--------------+
 ```
@@ -35,69 +35,134 @@ in SystemVerilog and targets ASAP7.
 | Time base: 64-bit ns, 32-bit fraction, 1.875 ns tick with trim, split carry with lookahead, load, step and offset step | built |
 | Port receive latches: four ports, phase codes, local receive times, hardware loop differences | built |
 | Time-datagram engine: inserted compensated time, 4- and 8-byte reference writes, staged offset and delay | built |
-| Arithmetic sequencer: one shared 40-bit adder, micro-programmed jobs, round-robin | built |
+| Arithmetic sequencer: one shared 40-bit adder, micro-programmed jobs, round robin, every job within 40 clocks | built |
 | Drift servo: PI loop with shift gains from -16 to +15, saturation, anti-windup, clamp and slew limit | built |
 | Lock and holdover monitor: free-run, acquire, track and holdover, missing-reference timer, alarms | built |
 | SYNC generator: SYNC0 and SYNC1, fine codes, cyclic, single-shot and acknowledged modes | built |
 | LATCH unit: two inputs, rising and falling 64-bit timestamps with phase codes, single-event and continuous modes | built |
 | Host interface: APB4, 64-bit snapshots and atomic writes, interrupts, C register header (`sw/odc_regs.h`) | built |
 
-The removable features have their parameters (`NUM_PORTS`, `SYNC1_EN`, `NUM_LATCH`, `FINE_EN`, `HOLDOVER_EN`,
-`LOOP_DIFF_EN`). The default build has them all and the minimal build has one port and none of the rest.
-`rtl/odc_default.f` and `rtl/odc_minimal.f` select the two builds, and `rtl/odc_no_*.f` select builds with
-one feature removed (and `rtl/odc_no_latch1.f` one LATCH input). A removed feature keeps its ports, drives its
-outputs low and reads as zero.
+Every feature is tested at the top level against the reference model (`make test`), and the removable ones
+are also tested with the feature removed.
+
+## Integrating the block
+
+The top level is `odc_top` in `rtl/odc_top.sv`, and `rtl/odc.f` lists every source file in compile order,
+with the package `odc_pkg` first. `rtl/odc_default.f` and `rtl/odc_minimal.f` add the parameters of the two
+shipped builds, and `rtl/odc_no_*.f` those of the builds with one feature removed (`rtl/odc_no_latch1.f`
+removes one LATCH input). There are no RAMs, clock gates, synchronizers or vendor primitives.
+
+| Parameter | Range | Default build | Minimal build |
+|---|---|---|---|
+| `NUM_PORTS` | 1 to 4 | 4 | 1 |
+| `SYNC1_EN` | 0 or 1 | 1 | 0 |
+| `NUM_LATCH` | 0 to 2 | 2 | 0 |
+| `FINE_EN` | 0 or 1 | 1 | 0 |
+| `HOLDOVER_EN` | 0 or 1 | 1 | 0 |
+| `LOOP_DIFF_EN` | 0 or 1 | 1 | 0 |
+
+A removed feature keeps its ports, drives its outputs low and reads as zero, and the `ID` register tells
+software which features are built (0xDC10_0F24 in the default build, 0xDC10_0001 in the minimal build).
+
+Everything runs on `i_clk` at 533.33 MHz (1.875 ns), APB included. `i_rst_n` is synchronous and active low,
+and it must come from a register on `i_clk`. The frame-processing unit, the PHY converters and the SYNC and
+LATCH delay cells must deliver and take synchronous signals in the same clock domain. The constraints
+(`syn/odc.sdc` for synthesis, `syn/odc_layout.sdc` for the layout) assume the following about the
+surrounding logic.
+
+| Item | Value |
+|---|---|
+| Clock period and uncertainty | 1,875 ps, 50 ps for setup and hold |
+| Input delay, every input including `i_rst_n` | 400 ps maximum, 50 ps minimum |
+| Output delay, every output | 400 ps maximum, 50 ps minimum |
+| Reset | Timed into every register in the layout. Synthesis times it only to `o_pready`, `o_pslverr` and `o_irq`, because the reset net is unbuffered until placement |
+
+Software uses `sw/odc_regs.h`, which gives every register offset, field, mask and reset value of the
+specification.
 
 ## Using it
 
 The specification is `doc/interface.rst`. It gives the ports, the register map, the timing of every
 interface and the outcome wherever two requests meet. The design review table is `doc/design_review.rst`, and
-`doc/verification.rst` describes the testbenches, the models, the proofs and the mutants.
+`doc/verification.rst` describes the testbenches, the models, the proofs, the coverage and the mutants.
 
 | Command | What it runs |
 |---|---|
-| `make ci` | The full check that CI runs: `lint`, `test`, `elab`, `formal` and `mutants` |
+| `make ci` | The full check that CI runs: `lint`, `test`, `coverage`, `elab`, `formal` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on all nine builds, waivers in `dv/lint/waivers.vlt` |
 | `make test` | Every self-checking test in `dv/tests.list` on the simulator, the three-node line included |
+| `make coverage` | Line and branch coverage of the RTL and the cover points in Verilator, over the subset given in `doc/verification.rst` |
 | `make elab` | Structural checks of all nine builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs under `dv/formal` and the exhaustive check of the SYNC placement rule |
-| `make mutants` | The joined rows of the mutant table `dv/mutants/mutants.tsv` |
+| `make mutants` | Every row of the mutant table `dv/mutants/mutants.tsv`, killed by its tests or proved equivalent |
 | `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI) |
+| `make pnr` | Synthesis, layout with the stock OpenROAD flow at the slow and fast corners and its checks for both builds, equivalence of both routed netlists, and the gate-level runs (not in CI) |
+| `make gls` | Gate-level host tests on both synthesized netlists, from unknown register values (not in CI) |
 
 The test command is `make ci`, and `.ci/run` calls it. The tools and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
 
-`make ci` on a clean clone with an empty HOME (8 cores, 15 minutes): lint clean on all nine builds, 309 of 309
-test-list entries pass (`make test`, the three-node line included), the structural checks pass on all nine
-builds (`make elab`), 12 of 12 proof tasks and the exhaustive placement check pass (`make formal`), and of the
-39 joined mutants 37 are killed and 2 are waived as equivalent (`make mutants`).
+`make ci` on a clean clone with an empty HOME (8 cores, 41 minutes): lint clean on all nine builds, 324 of 324
+test-list entries pass (`make test`, the three-node line included), coverage as below (`make coverage`), the
+structural checks pass on all nine builds (`make elab`), 17 of 17 proof tasks and the exhaustive placement
+check pass (`make formal`), and all 43 rows of the mutant table pass, 40 killed by their tests and 3 proved
+equivalent by eqy (`make mutants`).
 
-Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth`. The flat run gives
-the totals. "Worst slack" is the synthesis report's figure with ideal clocks and wires by fan-out before
-repair, and "estimate" is the tool's own slack with its estimate of the layout.
+### Area and timing
 
-| Build | Cells | Registers | Target | Worst slack | Estimate |
+Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth`. "Ideal" is the
+synthesis report's worst slack with ideal clocks and wires by fan-out before repair, and "estimate" is the
+tool's own slack with its estimate of the layout.
+
+| Build | Cells | Registers | Target | Worst slack, ideal | Estimate |
 |---|---|---|---|---|---|
-| Default | 19,789 | 4,590 | 25,000 | +16.6 ps | met, 0 ps to spare |
-| Minimal | 13,018 | 2,928 | 12,000 | -8.0 ps | met, 3 ps to spare |
+| Default | 17,791 | 4,043 | 25,000 | -28.9 ps | met, 0 ps to spare |
+| Minimal | 10,873 | 2,386 | 12,000 | +10.5 ps | met, 8 ps to spare |
 
-Cells per unit, from the run of `make synth` that keeps each unit as a module of its own (the kept borders
-add buffers, so these sum to more than the flat total). In the minimal build the LATCH unit has no inputs, and
-its 1,257 cells are almost all buffers on the kept border's constant outputs. The flat run removes them.
+Layout of each build whole with the stock OpenROAD flow, measured with `make pnr`. WC is the slow corner and
+BC the fast one. A build passes when every net is routed, the router reports no DRC violation, the
+constraints have no gap and no setup or hold slack is negative at either corner. Cells after layout include
+the hold buffers that timing repair adds. Both routed netlists are proved equal to their RTL, and the
+gate-level host tests pass on both synthesized netlists from unknown register values (`make gls`, part of
+`make pnr`).
+
+| Build | Cells after layout | Setup WC / BC | Hold WC / BC | Utilization | Wire length | DRC, unrouted |
+|---|---|---|---|---|---|---|
+| Default | 24,266 (5,444 hold buffers) | +171.4 / +719.2 ps | +73.1 / +7.7 ps | 55.1% | 114,485 µm | 0, 0 |
+| Minimal | 14,739 (3,356 hold buffers) | +136.5 / +754.8 ps | +74.4 / +8.8 ps | 54.8% | 62,023 µm | 0, 0 |
+
+Cells per unit, from the run of `make synth` that keeps each unit as a module of its own. The kept borders
+stop optimization across them, so the units sum to more than the flat total. In the minimal build the
+LATCH unit has no inputs.
 
 | Unit | Default | Minimal | Guide (minimal core plus features) |
 |---|---|---|---|
-| Time base | 1,733 | 1,741 | 1,900 |
-| Host interface (regs, irq) | 1,352 | 1,425 | 2,100 |
-| Arithmetic sequencer | 2,759 | 2,763 | 1,700 |
-| Port receive latches | 3,352 | 1,759 | 250, plus 1,800 for ports 1 to 3 |
-| Time-datagram engine | 2,874 | 2,945 | 1,300 |
-| SYNC generator | 4,388 | 2,151 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
-| Drift servo | 1,387 | 1,381 | 1,400 |
-| Lock and holdover monitor | 2,258 | 2,248 | 650, plus 300 for holdover |
-| LATCH unit | 2,963 | (1,257 border buffers) | 2,500 for both inputs |
+| Time base | 1,741 | 1,743 | 1,900 |
+| Host interface (regs, irq) | 1,451 | 1,474 | 2,100 |
+| Arithmetic sequencer (with its table) | 1,994 | 2,010 | 1,700 |
+| Port receive latches | 2,494 | 608 | 250, plus 1,800 for ports 1 to 3 |
+| Time-datagram engine | 1,896 | 1,900 | 1,300 |
+| SYNC generator | 3,981 | 1,635 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
+| Drift servo | 1,181 | 1,186 | 1,400 |
+| Lock and holdover monitor | 1,693 | 1,672 | 650, plus 300 for holdover |
+| LATCH unit | 2,092 | 9 | 2,500 for both inputs |
+
+### Coverage
+
+Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` over 250 entries of the
+test list (the subset and its reasons are in `doc/verification.rst`), with three exclusions, each with its
+reason in `dv/coverage/exclusions.txt`. All 60 cover points of the test plan are hit, among them every SYNC
+mode and the past-start rule, both LATCH modes on both edges of both inputs, every monitor state and
+transition, the reference lost for 1,000 cycles and returning with a step, every `DG_STATUS` error and every
+interrupt source.
+
+| Build | Lines | Branches |
+|---|---|---|
+| Default | 1,745 of 1,759 (99.2%) | 591 of 603 (98.0%) |
+| Minimal | 1,532 of 1,614 (94.9%) | 485 of 515 (94.2%) |
+| All builds and unit testbenches merged, target 90% | 1,753 of 1,759 (99.7%) | 599 of 603 (99.3%) |
 
 ### Three-node line
 
@@ -113,66 +178,73 @@ model (`dv/line/loop_model.py`) on its records.
 
 | Target | Required | Measured (follower 1, follower 2) | Test (`make test`) |
 |---|---|---|---|
-| Accuracy, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.139 and 0.113 ns RMS, 0.761 and 0.588 ns peak | `line_accuracy_def` |
-| Accuracy, minimal build | 0.5 ns RMS, 1.5 ns peak | 0.164 and 0.162 ns RMS, 0.871 and 0.792 ns peak | `line_accuracy_min` |
-| Lock time from 1 µs after the offset write | below 2 ns within 400 cycles | 262 and 300 cycles, seed 2: 322 and 296 | `line_lock_def`, `line_lock_def_s2` |
+| Accuracy, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.139 and 0.112 ns RMS, 0.763 and 0.587 ns peak | `line_accuracy_def` |
+| Accuracy, minimal build | 0.5 ns RMS, 1.5 ns peak | 0.164 and 0.162 ns RMS, 0.868 and 0.795 ns peak | `line_accuracy_min` |
+| Lock time from 1 µs after the offset write | below 2 ns within 400 cycles | 262 and 304 cycles, seed 2: 322 and 278 | `line_lock_def`, `line_lock_def_s2` |
 | SYNC0 period change at 125 µs, one update per period, 2,001 periods | slew term plus one fine step, 148.2 ps | 117.4 and 117.4 ps | `line_jitter_def` |
-| SYNC0 period change at 125 µs with 31.25 µs frames, 499 periods | the specification's bound for four updates, 585.9 ps | 469.0 and 468.4 ps | `line_accuracy_def` |
-| Relock after 1,000 cycles without the reference, which returns with a 1 µs step | reported | 267 and 292 cycles | `line_holdover_def` |
+| SYNC0 period change at 125 µs with 31.25 µs frames, 499 periods | the specification's bound for four updates, 585.9 ps | 469.1 and 468.4 ps | `line_accuracy_def` |
+| SYNC0 period change without fine codes, minimal build, 499 periods | the specification's bound, below the slew term plus two clocks, 4,246.7 ps | 1,875.7 and 1,875.6 ps | `line_accuracy_min` |
+| Relock after 1,000 cycles without the reference, which returns with a 1 µs step | reported | 274 and 306 cycles | `line_holdover_def` |
 
 The minimal build has no loop differences, so in `line_accuracy_min` the master takes the cable delays from
-its configuration. `line_jitter_def` takes about 11 minutes on one core, and the other line tests take 1 to 4
-minutes each.
+its configuration. The requirements give no SYNC0 jitter target without fine codes, and the bound in that row
+is the specification's.
 
 ## Known issues
 
-- Minimal-build area: 13,018 cells against the target of 12,000 (`make synth`). Two attempts were made after the
-  servo, the monitor and the LATCH unit were added: smaller compares and fewer held copies in the servo and
-  monitor with only the configured LATCH inputs built, and synthesis at high effort. The largest shares over
-  their guides are the monitor (2,248 cells against 650, mostly its 0x060 to 0x090 registers), the sequencer
-  (2,763 against 1,700) and the datagram engine (2,945 against 1,300). Narrower monitor registers and an
-  update that reads its limits while it runs would save about 330 cells, which is not enough alone, and the
-  sequencer's operand capture registers (about 900 cells) are the largest remaining item.
-- Timing: both builds meet the clock by the synthesis tool's layout estimate, with 0 ps (default) and 3 ps
-  (minimal) to spare, and no layout has been run. With ideal clocks the minimal build reports -8.0 ps on the
-  sequencer's forward path into its X operand (`make synth`). Two RTL attempts were made in this round (the
-  sequencer's operands selected and registered at issue, and the time base's addend formed from write data
-  that the register path zeroes in unwritten bytes). Equivalent rewrites of one unit move the flat figures by
-  about 15 ps, so the worst path lands on a different unit from run to run.
-- Unit areas are over their guides for the sequencer, the port latches, the datagram engine, the SYNC
-  generator and the monitor (table above). The default build is within its target.
-- The sequencer's 42-clock bound is met with no slack (40 operations, last result in clock 42). A new job needs
-  a recount.
-- The SYNC placement rule keeps consecutive periods within the slew term plus one fine step only when the slew
-  term modulo one fine step (30 units of 2^-8 ns) is at most 14 units. Otherwise it can be one step over. The
-  jitter case of the requirements (track slew 2,000 at 125 µs, 7.95 units) is within the bound, and
-  `line_jitter_def` measures it with the servo in the loop.
-- Without fine codes the specification states no bound on the change between consecutive SYNC0 periods, so
-  `line_accuracy_min` checks accuracy and the invariants but no period bound.
-- The SYNC proofs `coarse` and `fine` are bounded at depth 20 on one channel with a 16 ns guard.
-- Two mutants (M17, M29) survive and are waived as equivalent with written reasons. Neither was proved
-  equivalent by a tool. Three rows of the later draw survive their tests and are not joined in CI: M36 and
-  M37 change reset values of the monitor's input registers, which are read only while the servo is enabled on a
-  follower, and `CTRL` is zero in the first clock after reset; M42 sets LATCH operand fields that the sequencer masks for
-  LATCH jobs. They are believed equivalent and have not been proved so.
-- The reference model knows the landing clock of an offset step only within a 64-clock window. When the
-  monitor would act on such a step (servo enabled on a follower), the model stops predicting the state, the
-  trim and the time until the next reset, so the servo tests avoid offset steps while the servo is enabled.
-  The three-node line writes `OFFSET` with the servo enabled and checks the result through its invariants and
-  the measured error.
-- The clock in which a time difference reaches the servo after the frame end is not stated in the
-  specification. The servo tests measure it once per run from a calibration frame and check every later
-  update to the clock against it.
-- The monitor's drop of a difference that comes within `SERVO_SPACING` of the previous one is reached only in
-  the servo unit testbench, because the byte-interface spacing rules keep differences at least about 88
-  clocks apart.
-- `frame_errors` switches off the assertions of the port latches while it breaks the start-of-frame spacing
-  on purpose, because the spacing assertion has no name of its own.
-- The loop model holds the closed loop to its bound over runs of 8 updates from the recorded state, not over
-  a whole acquisition, because no bound built from the quantization holds across an acquisition. The replay
-  of the recorded differences through the servo arithmetic is exact.
-- The reset input is timed only to `o_pready`, `o_pslverr` and `o_irq`. Its paths into the registers are left
-  untimed, because the reset net is unbuffered until placement.
-- Line and branch coverage (`make coverage`) and the layout flow (`make pnr`) are not set up yet. The top-level
-  testbench does not build in Verilator 5.052 yet, which stops with an internal error on an index expression
-  in the servo tests.
+- SYNC0 jitter: the target of the requirements (consecutive periods within the slew term plus one fine step)
+  is met only when the slew term modulo one fine step (30 units of 2^-8 ns) is at most 13 units. Otherwise a
+  period can change by one step more. The placement game in `make formal` shows that no rule which places
+  each edge at the grid point below or above its ideal time meets the target for every slew term: it finds a
+  defeating sequence of ideal edges at 21 units. The case of the requirements (a slew limit of 2,000 at
+  125 µs, 7.95 units) is met and measured by `line_jitter_def`, and the specification lists the slew limits
+  that meet the target.
+- The SYNC proofs `coarse` and `fine` are bounded at depth 20 (`make formal`), which covers the first pulse of
+  a run but not a second cycle. A run at depth 40 reached 26 clocks without a failure and was stopped. That
+  every cycle has at least one pulse is not proved with fine codes. Every property is also a concurrent
+  assertion in `odc_sync_chan`, run by the SYNC and line tests.
+- Unit areas over their guides in the minimal build (`make synth`): the sequencer (2,010 against 1,700),
+  the port latches (608 against 250, because the specification needs both the frame slot, which holds the
+  frame's local time for a datagram arm later in the frame, and `RX0`), the datagram engine (1,900 against
+  1,300) and the monitor (1,672 against 950, most of it in its configuration registers). Both builds are
+  within their totals.
+- With ideal clocks the default build reports -28.9 ps (`make synth`), and the tool's layout estimate meets
+  the clock with 0 ps to spare. The layout repairs it (+171.4 ps at WC, `make pnr`).
+- The layout adds 5,444 hold buffers in the default build and 3,356 in the minimal build (`make pnr`),
+  because the 50 ps clock uncertainty applies to hold checks at the fast corner too.
+- The gate-level runs use functional cell models without timing and two host tests (`make gls`). The frame
+  tests refer to internal names of the RTL and cannot run on a netlist.
+- `make coverage` builds the testbench without assertions, because Verilator 5.052 evaluates `$stable` inside
+  a generate loop against another instance. The assertions run in every simulation of `make test`. The
+  sequencer and SYNC unit testbenches do not run in Verilator (`doc/verification.rst`, section Coverage) and
+  are left out of the coverage run.
+  The merged run leaves six lines and four branches unhit (`doc/verification.rst`, section Coverage).
+- A frame or port job reads the offset in force after its grant, so an `OFFSET` write in those clocks can give
+  it a torn offset. Every such measurement is flagged INVALID, as the specification states, and the
+  reference model checks the flag but not the values.
+- The monitor's drop of a difference within `SERVO_SPACING` of the last, and of one that arrives with a step,
+  cannot happen in the block, because the datagram engine delivers differences at least 44 clocks apart and
+  drops one whose delivery clock has a step. Only `servo_monitor_unit` reaches them.
+- The reference model checks `IRQ_RX_DONE` within a 4-clock window, although the specification gives its
+  exact clock. The model reads `DELAY` and `OFFSET` at the start of frame where the RTL reads them at the
+  frame job's grant, and the tests keep those writes clear of that window, which the specification leaves
+  open.
+- Two port-latch fixes for a broken start-of-frame spacing (an arm lost in the clock of a start of frame, and
+  a start of frame in the clock of the last frame result while a port capture waits) are covered only by
+  `port_latch_unit_spacing` and `frame_arm_abort_same_clock`. A datagram `OFFSET` commit cannot meet an update
+  in progress within the spacing rules, so only host `OFFSET` writes test that case.
+- The SYNC section states clocks that no test checks: an acknowledge in cyclic or single-shot mode, the
+  clocks in which `SYNC_STATUS` [2] sets and clears, and every clock of `SYNC0_NEXT` and `SYNC1_NEXT`. The
+  update-pending bit stays set after SYNC0 stops without a deactivation until the next activation, where the
+  reference model clears it at the stop, and no test reaches that case.
+- In `line_jitter_def` the largest change of consecutive SYNC0 periods is 117.4 ps, 0.25 ps above the
+  specification's bound of the slew term plus one fine step (117.2 ps) and within the target of 148.2 ps. The
+  placement check and proofs assume a uniform fine grid, which a trimmed clock does not give exactly, and the
+  test allows 1 ps for it.
+- The eqy proofs of M29 and M42 are run on the default build only. The smaller builds have the same or fewer
+  instances of the logic involved.
+- The time base, the datagram engine's ports and the sequencer's result selects still use some bare widths
+  and numbers, because the package has no word width that the units can share without hiding their own.
+- `make ci` took 41 minutes on 8 cores against the aim of half an hour. `test` (16 minutes) and `coverage`
+  (17 minutes) each end with one long run on one core, `line_jitter_def` and `line_holdover_def`, and the
+  targets run one after the other.
