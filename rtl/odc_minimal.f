@@ -4,4 +4,5 @@
 -GFINE_EN=0
 -GHOLDOVER_EN=0
 -GLOOP_DIFF_EN=0
+-GGBE_EN=0
 -f rtl/odc.f

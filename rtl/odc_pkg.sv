@@ -24,14 +24,21 @@ package odc_pkg;
 
   // Phase and fine codes
   localparam int CODE_W = 4;
+  localparam int SOF_CODE_W = 5;
 
   // Phase-code conversion, in 2^-8 ns
   localparam int TICK_TS = 480;
   localparam int FINE_STEP_TS = 30;
   localparam int HALF_STEP_TS = 15;
 
+  // Gigabit phase-code conversion, in 2^-8 ns
+  localparam int GBE_STEP_TS = 16;
+  localparam int GBE_HALF_STEP_TS = 8;
+  localparam int GBE_CODE_MAX = 29;
+
   // Fixed latencies, in clocks
   localparam int SOF_LATENCY = 3;
+  localparam int SOF_LATENCY_GBE = 4;
   localparam int LATCH_LATENCY = 2;
   localparam int DG_RD_LATENCY = 4;
 
@@ -49,7 +56,7 @@ package odc_pkg;
   localparam int NUM_LATCH_SLOTS = 2 * MAX_LATCH;
 
   // Version reported in the ID register
-  localparam logic [7:0] ODC_VERSION = 8'h10;
+  localparam logic [7:0] ODC_VERSION = 8'h11;
   localparam logic [7:0] ODC_ID_MAGIC = 8'hDC;
 
   // Register byte offsets
@@ -98,6 +105,7 @@ package odc_pkg;
   localparam logic [11:0] REG_FWD1 = 12'h130;
   localparam logic [11:0] REG_FWD2 = 12'h134;
   localparam logic [11:0] REG_FWD3 = 12'h138;
+  localparam logic [11:0] REG_FWD_SPEED = 12'h13C;
   localparam logic [11:0] REG_SYNC_CTRL = 12'h200;
   localparam logic [11:0] REG_SYNC_CMD = 12'h204;
   localparam logic [11:0] REG_SYNC_STATUS = 12'h208;
@@ -237,9 +245,10 @@ package odc_pkg;
     IRQ_PHASE_ALARM,
     IRQ_FREQ_ALARM,
     IRQ_REF_LOST,
-    IRQ_STEP
+    IRQ_STEP,
+    IRQ_SPEED
   } irq_e;
-  localparam int NUM_IRQ = 15;
+  localparam int NUM_IRQ = 16;
 
   // Sequencer jobs, one source each
   typedef enum logic [3:0] {

@@ -8,38 +8,40 @@ module odc_top
     parameter int NUM_LATCH = 2,
     parameter bit FINE_EN = 1'b1,
     parameter bit HOLDOVER_EN = 1'b1,
-    parameter bit LOOP_DIFF_EN = 1'b1
+    parameter bit LOOP_DIFF_EN = 1'b1,
+    parameter bit GBE_EN = 1'b1
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_psel,
-    input  logic                             i_penable,
-    input  logic                             i_pwrite,
-    input  logic [         11:0]             i_paddr,
-    input  logic [         31:0]             i_pwdata,
-    input  logic [          3:0]             i_pstrb,
-    input  logic [          2:0]             i_pprot,
-    output logic [         31:0]             o_prdata,
-    output logic                             o_pready,
-    output logic                             o_pslverr,
-    output logic                             o_irq,
-    input  logic [MAX_PORTS-1:0]             i_sof_valid,
-    input  logic [MAX_PORTS-1:0][CODE_W-1:0] i_sof_phase,
-    input  logic                             i_dg_valid,
-    input  logic [         11:0]             i_dg_addr,
-    input  logic                             i_dg_read,
-    input  logic                             i_dg_write,
-    input  logic [          7:0]             i_dg_wdata,
-    output logic [          7:0]             o_dg_rdata,
-    output logic                             o_dg_rvalid,
-    input  logic                             i_dg_frame_end,
-    input  logic                             i_dg_frame_ok,
-    output logic                             o_sync0,
-    output logic [   CODE_W-1:0]             o_sync0_fine,
-    output logic                             o_sync1,
-    output logic [   CODE_W-1:0]             o_sync1_fine,
-    input  logic [MAX_LATCH-1:0]             i_latch,
-    input  logic [MAX_LATCH-1:0][CODE_W-1:0] i_latch_fine
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_psel,
+    input  logic                                 i_penable,
+    input  logic                                 i_pwrite,
+    input  logic [         11:0]                 i_paddr,
+    input  logic [         31:0]                 i_pwdata,
+    input  logic [          3:0]                 i_pstrb,
+    input  logic [          2:0]                 i_pprot,
+    output logic [         31:0]                 o_prdata,
+    output logic                                 o_pready,
+    output logic                                 o_pslverr,
+    output logic                                 o_irq,
+    input  logic [MAX_PORTS-1:0]                 i_sof_valid,
+    input  logic [MAX_PORTS-1:0]                 i_sof_gbe,
+    input  logic [MAX_PORTS-1:0][SOF_CODE_W-1:0] i_sof_phase,
+    input  logic                                 i_dg_valid,
+    input  logic [         11:0]                 i_dg_addr,
+    input  logic                                 i_dg_read,
+    input  logic                                 i_dg_write,
+    input  logic [          7:0]                 i_dg_wdata,
+    output logic [          7:0]                 o_dg_rdata,
+    output logic                                 o_dg_rvalid,
+    input  logic                                 i_dg_frame_end,
+    input  logic                                 i_dg_frame_ok,
+    output logic                                 o_sync0,
+    output logic [   CODE_W-1:0]                 o_sync0_fine,
+    output logic                                 o_sync1,
+    output logic [   CODE_W-1:0]                 o_sync1_fine,
+    input  logic [MAX_LATCH-1:0]                 i_latch,
+    input  logic [MAX_LATCH-1:0][    CODE_W-1:0] i_latch_fine
 );
 
   // Shared register path
@@ -122,6 +124,13 @@ module odc_top
       .o_res  (seq_res)
   );
 
+  // Gigabit ports not yet wired
+  logic [MAX_PORTS-1:0][CODE_W-1:0] sof_phase_fast;
+  for (genvar port = 0; port < MAX_PORTS; port++) begin : g_sof_phase
+    assign sof_phase_fast[port] = i_sof_phase[port][CODE_W-1:0];
+  end
+  assign irq_event[IRQ_SPEED] = 1'b0;
+
   // Port receive latches
   odc_port_latch #(
       .NUM_PORTS   (NUM_PORTS),
@@ -130,7 +139,7 @@ module odc_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sof_valid  (i_sof_valid),
-      .i_sof_phase  (i_sof_phase),
+      .i_sof_phase  (sof_phase_fast),
       .i_time       (sys_time),
       .i_step       (time_step),
       .i_delay      (delay),

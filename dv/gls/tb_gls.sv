@@ -13,6 +13,7 @@ module tb_gls;
   parameter bit FINE_EN = 1'b1;
   parameter bit HOLDOVER_EN = 1'b1;
   parameter bit LOOP_DIFF_EN = 1'b1;
+  parameter bit GBE_EN = 1'b1;
 
   localparam int unsigned WATCHDOG = 200_000;
 
@@ -39,6 +40,7 @@ module tb_gls;
       .o_pslverr     (tb_if.pslverr),
       .o_irq         (tb_if.irq),
       .i_sof_valid   (tb_if.sof_valid),
+      .i_sof_gbe     (tb_if.sof_gbe),
       .i_sof_phase   (tb_if.sof_phase),
       .i_dg_valid    (tb_if.dg_valid),
       .i_dg_addr     (tb_if.dg_addr),

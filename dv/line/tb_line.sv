@@ -13,6 +13,7 @@ module tb_line;
   parameter bit FINE_EN = 1'b1;
   parameter bit HOLDOVER_EN = 1'b1;
   parameter bit LOOP_DIFF_EN = 1'b1;
+  parameter bit GBE_EN = 1'b1;
 
   localparam int NODES = 3;
   localparam real TICK_NS = 1.875;
@@ -50,7 +51,8 @@ module tb_line;
         .NUM_LATCH   (NUM_LATCH),
         .FINE_EN     (FINE_EN),
         .HOLDOVER_EN (HOLDOVER_EN),
-        .LOOP_DIFF_EN(LOOP_DIFF_EN)
+        .LOOP_DIFF_EN(LOOP_DIFF_EN),
+        .GBE_EN      (GBE_EN)
     ) dut (
         .i_clk         (clk[n]),
         .i_rst_n       (tb_if.rst_n),
@@ -66,6 +68,7 @@ module tb_line;
         .o_pslverr     (tb_if.pslverr),
         .o_irq         (tb_if.irq),
         .i_sof_valid   (tb_if.sof_valid),
+        .i_sof_gbe     (tb_if.sof_gbe),
         .i_sof_phase   (tb_if.sof_phase),
         .i_dg_valid    (tb_if.dg_valid),
         .i_dg_addr     (tb_if.dg_addr),

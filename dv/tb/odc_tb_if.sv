@@ -22,7 +22,8 @@ interface odc_tb_if
 
   // Start of frame and datagram bytes
   logic            [MAX_PORTS-1:0]      sof_valid;
-  logic            [MAX_PORTS-1:0][3:0] sof_phase;
+  logic            [MAX_PORTS-1:0]      sof_gbe;
+  logic            [MAX_PORTS-1:0][4:0] sof_phase;
   logic                                 dg_valid;
   logic            [         11:0]      dg_addr;
   logic                                 dg_read;
@@ -59,6 +60,7 @@ interface odc_tb_if
     pstrb = '0;
     pprot = '0;
     sof_valid = '0;
+    sof_gbe = '0;
     sof_phase = '0;
     dg_valid = 1'b0;
     dg_addr = '0;

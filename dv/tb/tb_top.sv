@@ -12,6 +12,7 @@ module tb_top;
   parameter bit FINE_EN = 1'b1;
   parameter bit HOLDOVER_EN = 1'b1;
   parameter bit LOOP_DIFF_EN = 1'b1;
+  parameter bit GBE_EN = 1'b1;
 
   localparam int unsigned DEFAULT_WATCHDOG = 2_000_000;
 
@@ -29,7 +30,8 @@ module tb_top;
       .NUM_LATCH   (NUM_LATCH),
       .FINE_EN     (FINE_EN),
       .HOLDOVER_EN (HOLDOVER_EN),
-      .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .LOOP_DIFF_EN(LOOP_DIFF_EN),
+      .GBE_EN      (GBE_EN)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (tb_if.rst_n),
@@ -45,6 +47,7 @@ module tb_top;
       .o_pslverr     (tb_if.pslverr),
       .o_irq         (tb_if.irq),
       .i_sof_valid   (tb_if.sof_valid),
+      .i_sof_gbe     (tb_if.sof_gbe),
       .i_sof_phase   (tb_if.sof_phase),
       .i_dg_valid    (tb_if.dg_valid),
       .i_dg_addr     (tb_if.dg_addr),

@@ -63,7 +63,9 @@ function automatic void frame_drive(longint unsigned next_edge);
   frame_stim_t s;
   s = fstim.exists(next_edge) ? fstim[next_edge] : '0;
   tb_if.sof_valid = s.sof_valid;
-  tb_if.sof_phase = s.sof_valid == '0 ? 16'($urandom) : s.sof_phase;
+  for (int port = 0; port < MAX_PORTS; port++) begin
+    tb_if.sof_phase[port] = s.sof_valid == '0 ? 5'($urandom) : {1'($urandom), s.sof_phase[port]};
+  end
   tb_if.dg_valid = s.dg_valid;
   tb_if.dg_addr = s.dg_valid ? s.dg_addr : 12'($urandom);
   tb_if.dg_read = s.dg_valid ? s.dg_read : 1'($urandom);
@@ -2473,7 +2475,7 @@ task automatic frame_group_host_frame(logic [11:0] addrs[$], int gap);
   longint unsigned edge_num;
   clk_rst.drive_point();
   tb_if.sof_valid = 4'b0001;
-  tb_if.sof_phase = 4'($urandom);
+  tb_if.sof_phase[0] = 5'($urandom_range(0, 15));
   hmodel.dg_start_of_frame(tb_if.cycle + 1);
   clk_rst.clocks(1);
   tb_if.sof_valid = '0;

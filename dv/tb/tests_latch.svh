@@ -620,7 +620,7 @@ always @(negedge clk) begin
     end
     item = latch_fstim.exists(next) ? latch_fstim[next] : '0;
     tb_if.sof_valid = item.sof_valid;
-    tb_if.sof_phase = item.sof_phase;
+    for (int port = 0; port < MAX_PORTS; port++) tb_if.sof_phase[port] = {1'b0, item.sof_phase[port]};
     tb_if.dg_valid = item.dg_valid;
     tb_if.dg_addr = item.dg_addr;
     tb_if.dg_read = item.dg_read;

@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GGBE_EN=0
