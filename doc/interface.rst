@@ -62,20 +62,60 @@ follows its fixed latency. The block takes the middle of that interval:
 
 .. code::
 
-   ts = {time(E).ns, time(E).frac[31:24]} - (LATENCY * 480 + 30 * c + 15)
+   ts = {time(E).ns, time(E).frac[31:24]} - K
+   K  = LATENCY * 480 + 30 * c + 15
 
 The subtraction is modulo 2^72, or modulo 2^40 for the 32-bit port times.
 LATENCY is ``SOF_LATENCY`` (3 clocks) for start-of-frame events and
 ``LATCH_LATENCY`` (2 clocks) for LATCH inputs. One nominal tick is 480 units.
-The latency is counted in nominal ticks, so a trimmed clock adds at most
-0.9 ps over three ticks.
+
+A start of frame that arrived at 1 Gb/s comes from a converter of its own, a
+tapped delay line with 30 steps of 62.5 ps (16 units) per clock, and is
+converted with its own latency and step:
+
+.. code::
+
+   K  = SOF_LATENCY_GBE * 480 + 16 * c + 8        (c from 0 to 29)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - LATENCY
+     - Step
+     - Codes
+     - K(c), units of 2^-8 ns
+   * - Start of frame at 100 Mb/s
+     - ``SOF_LATENCY`` = 3
+     - 117.1875 ps (30 units)
+     - 0 to 15, ``i_sof_phase`` [3:0]
+     - 1455 + 30c
+   * - Start of frame at 1 Gb/s
+     - ``SOF_LATENCY_GBE`` = 4
+     - 62.5 ps (16 units)
+     - 0 to 29, ``i_sof_phase`` [4:0]
+     - 1928 + 16c
+   * - LATCH edge
+     - ``LATCH_LATENCY`` = 2
+     - 117.1875 ps (30 units)
+     - 0 to 15
+     - 975 + 30c
+
+``i_sof_gbe`` says which kind each start of frame is (section `Port receive
+latches`_, subsection Gigabit ports). A gigabit code of 30 or 31 cannot come
+from a working converter. It is converted as 29 and reported.
+
+The latency is counted in nominal ticks. A trim at the clamp moves a tick by
+0.94 ps, so a timestamp is off by at most 2.8 ps at 100 Mb/s (three ticks),
+3.75 ps at 1 Gb/s (four ticks) and 1.9 ps at a LATCH input (two ticks).
 
 For a converter model this means: an event at system time t, measured on the
 node's own time scale, is sampled at the first edge E for which
 time(E) - LATENCY * 1.875 ns >= t, with c = floor((time(E) - LATENCY * 1.875 ns - t)
-/ 117.1875 ps), limited to 15. An event exactly on a fine-step boundary takes
-the higher code, and one exactly LATENCY ticks before an edge is sampled at
-that edge with code 0.
+/ step), limited to 15, or to 29 at 1 Gb/s. An event exactly on a fine-step
+boundary takes the higher code, and one exactly LATENCY ticks before an edge is
+sampled at that edge with code 0. For both speeds a frame starts at the PHY at
+its first byte after the start-frame delimiter.
 
 Ports
 -----
@@ -130,12 +170,18 @@ its inputs are ignored, so one testbench drives every build.
    * - ``i_sof_valid``
      - in
      - 4
-     - Start of frame per port, one clock, ``SOF_LATENCY`` clocks after the
-       frame starts at the PHY
+     - Start of frame per port, one clock, ``SOF_LATENCY`` or
+       ``SOF_LATENCY_GBE`` clocks after the frame starts at the PHY
+   * - ``i_sof_gbe``
+     - in
+     - 4
+     - Per port, valid with ``i_sof_valid``: the frame arrived at 1 Gb/s.
+       Ignored when ``GBE_EN`` = 0
    * - ``i_sof_phase``
      - in
-     - 4 x 4
-     - Phase code per port, valid with ``i_sof_valid``
+     - 4 x 5
+     - Phase code per port, valid with ``i_sof_valid``. A 100 Mb/s event uses
+       bits [3:0] and bit 4 is ignored
    * - ``i_dg_valid``
      - in
      - 1
@@ -206,8 +252,23 @@ where the datagram section says so.
    * - Frame end to the next port-0 start of frame
      - 42 clocks
 
+The minimum from start of frame to frame end applies to good frame ends only.
+A bad end can come earlier, for example when a link error cuts a frame a few
+bytes after its start, and it then sets the bad-frame status alone.
+
 At 100 Mb/s a byte takes 42⅔ clocks and the shortest frame is 64 bytes, so
-every real frame keeps this spacing with a wide margin.
+every real frame keeps this spacing with a wide margin. At 1 Gb/s a byte takes
+4 4/15 clocks (8 ns), and strobes come 4 or 5 clocks apart. The first byte
+strobe of a register datagram then comes at least 26 bytes (about 111 clocks)
+after the port-0 start of frame, and the shortest good frame lasts about 273
+clocks. A gigabit receiver can see the interframe gap shrink to 8 bytes, so the
+first byte after the next frame's delimiter can follow the last check-sequence
+byte by 16 bytes (68.3 clocks), and its start of frame is sampled 4 clocks
+later. At 1 Gb/s the frame-processing unit must therefore raise
+``i_dg_frame_end`` no more than 24 clocks after the last check-sequence byte
+at the PHY, which keeps at least 48 clocks to the next start of frame. The
+sequencer's schedule is checked against this table at both speeds, not against
+one byte time.
 
 Receive-time pairing also assumes that the master has no other frame in flight
 on a loop while it measures the loop, as masters arrange.
@@ -246,6 +307,11 @@ Build parameters
      - 1
      - 0
      - Hardware loop differences
+   * - ``GBE_EN``
+     - 1
+     - 0
+     - Gigabit ports. Without it ``i_sof_gbe`` is ignored and every start of
+       frame is converted at 100 Mb/s
 
 The registers of a removed feature stay mapped. They read as zero and ignore
 writes. The ID register says which features are built.
@@ -261,7 +327,10 @@ Fixed constants
      - Meaning
    * - ``SOF_LATENCY``
      - 3 clocks
-     - Start of frame at the PHY to ``i_sof_valid``
+     - Start of frame at the PHY to ``i_sof_valid`` at 100 Mb/s
+   * - ``SOF_LATENCY_GBE``
+     - 4 clocks
+     - Start of frame at the PHY to ``i_sof_valid`` at 1 Gb/s
    * - ``LATCH_LATENCY``
      - 2 clocks
      - LATCH pin change to its sampled level change

@@ -33,6 +33,9 @@ the frame opens (section `Port receive latches`_):
 with ``t0`` the frame's start-of-frame timestamp and ``DELAY`` the register in
 force when the conversion is granted. It is the same for the whole frame.
 
+The speed of a frame is the speed bit of the port-0 start of frame that opened
+it (section `Port receive latches`_, subsection Gigabit ports).
+
 Read latency
 ~~~~~~~~~~~~
 
@@ -132,6 +135,9 @@ A difference is dropped, without writing ``TIME_DIFF``, in these cases:
    * - The result has not arrived by clock F + 42, which only a broken
        spacing can cause
      - SPACING
+   * - The frame's speed differs from the speed recorded with ``DELAY``
+       (`Delay and link speed`_)
+     - SPEED
 
 Each drop sets its bit in one clock. A bad end, a step strobe from the port-0
 start of frame to the frame end, a missing compensated time and an undelivered
@@ -267,6 +273,28 @@ result comes in or after the step strobe, and the measurement that holds it
 is flagged invalid (section `Port receive latches`_, subsection Steps during a
 measurement).
 
+Delay and link speed
+~~~~~~~~~~~~~~~~~~~~
+
+A propagation delay measured at one port-0 speed is wrong at the other, because
+the PHY and forwarding latencies change with the speed. The engine therefore
+records the speed that ``DELAY`` belongs to. It keeps the speed bit of the last
+port-0 start of frame, counting every one outside reset (0 after reset). A write
+of ``DELAY`` on the register path in clock w, a host write with at least one
+byte strobe set or a datagram commit, records the speed of the last port-0
+start of frame before clock w. A start of frame in clock w itself is not yet
+counted. Until the first such write after reset no speed is recorded.
+
+At a good frame end F with a complete reference write (4 or 8 bytes), the
+engine compares the frame's speed with the speed recorded by the writes before
+clock F. If a speed is recorded and the two differ, the difference is dropped.
+No ``JOB_TDIFF`` is requested, ``TIME_DIFF`` and the servo see nothing, and the
+sticky bit SPEED is set in clock F, whatever other reasons to drop the
+difference apply. A node whose link changes speed therefore drifts into
+holdover until the master measures the delay again and writes it, instead of
+being pulled away from the reference. With ``GBE_EN`` = 0 no speed is recorded
+and no difference is dropped for this reason.
+
 Byte-interface spacing
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -274,7 +302,8 @@ The engine checks the spacing that the frame-processing unit must keep and sets
 the sticky bit SPACING when one of these happens:
 
 * A byte strobe less than 42 clocks after the frame's port-0 start of frame.
-* A frame end less than 42 clocks after the port-0 start of frame.
+* A good frame end less than 42 clocks after the port-0 start of frame. A bad
+  end that early sets BAD_FRAME alone.
 * A port-0 start of frame less than 42 clocks after a frame end.
 * A port-0 start of frame before the previous frame's ``JOB_FRAME`` is complete.
   That frame then has no compensated time.
@@ -318,6 +347,8 @@ n, a frame end sampled at edge F):
      - F or F + 43 (`Reference writes`_)
    * - RANGE
      - F + 43
+   * - SPEED
+     - F
    * - IGNORED
      - n. ``DG_IGNORED`` counts the byte at the end of the same clock
 
@@ -351,7 +382,7 @@ Registers
      - ``DG_STATUS``
      - RO, W1C
      - 0
-     - [7:0] sticky error bits, see the next table
+     - [8:0] sticky error bits, see the next table
    * - 0x05C
      - ``DG_IGNORED``
      - RO, write clears
@@ -390,6 +421,10 @@ Registers
    * - [7]
      - IGNORED
      - A datagram write to a register it may not write was ignored
+   * - [8]
+     - SPEED
+     - A difference was dropped because the frame's speed differs from the
+       one recorded with ``DELAY``
 
 Bits that the tables do not list read as zero and ignore writes. A bit that is
 set and written with one in the same clock stays set. A write that clears
@@ -430,6 +465,12 @@ Requests that meet
    * - A step during a frame
      - Reads still return the frame's compensated time. The frame's difference
        is dropped with STALE
+   * - A write of ``DELAY`` in the clock of a port-0 start of frame
+     - The write records the speed of the start of frame before it, not the
+       speed of the one in its own clock
+   * - A frame that writes ``DELAY`` and makes a reference write
+     - The difference is compared with the speed recorded before the frame
+       end, and the commit then records the frame's own speed
 
 Reset
 ~~~~~
@@ -438,7 +479,8 @@ Reset clears the registers, the frame context, the snapshot and the read
 pipeline. A strobe sampled four edges before the first edge that samples
 ``i_rst_n`` low still returns its byte in the first clock of reset, and no
 later strobe taken before or during reset returns one.
-``OFFSET`` returns to zero, and a reset drops an offset step that has not
+``OFFSET`` returns to zero, the recorded speed and the speed of the last
+port-0 start of frame are cleared, and a reset drops an offset step that has not
 landed, as it drops every request of the time base. A difference that waits
 for its delivery clock is dropped without setting a status bit, and
 ``o_tdiff_valid`` is low in every clock in which ``i_rst_n`` is low.

@@ -350,8 +350,9 @@ Registers
      - build
      - [2:0] ports built (``NUM_PORTS``), [5:4] LATCH inputs built
        (``NUM_LATCH``), [8] SYNC1 built, [9] fine codes built, [10] holdover
-       built, [11] loop differences built, [23:16] version, major in
-       [23:20] and minor in [19:16] (0x10, release 1.0), [31:24] magic
+       built, [11] loop differences built, [12] gigabit ports built,
+       [23:16] version, major in [23:20] and minor in [19:16] (0x11,
+       release 1.1), [31:24] magic
        number (0xDC)
    * - 0x004
      - ``CTRL``
@@ -363,12 +364,12 @@ Registers
      - ``IRQ_STATUS``
      - RO, W1C
      - 0
-     - [14:0] one sticky bit per interrupt source
+     - [15:0] one sticky bit per interrupt source
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [14:0] one enable bit per interrupt source
+     - [15:0] one enable bit per interrupt source
    * - 0x020
      - ``SYSTIME_LO``
      - RO
@@ -385,8 +386,8 @@ Registers
      - 0
      - System time fraction, 2^-32 ns, stored at the last ``SYSTIME_LO`` read
 
-Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC10_0F24 in the
-default build and 0xDC10_0001 in the minimal build. ``CTRL`` drives the servo,
+Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC11_1F24 in the
+default build and 0xDC11_0001 in the minimal build. ``CTRL`` drives the servo,
 the monitor and the datagram engine (sections `Drift servo and monitor`_ and
 `Time-datagram engine`_).
 
@@ -456,6 +457,10 @@ that is already set raises ``o_irq`` there.
    * - 14
      - ``IRQ_STEP``
      - Time base, a load or step has landed
+   * - 15
+     - ``IRQ_SPEED``
+     - Port receive latches, a start of frame at the other speed than the
+       port's last one
 
 The unit sections say exactly when each event is raised. A source of a feature
 that is not built never sets its bit.
@@ -617,6 +622,11 @@ error.
      - Port receive latches
      - RW
      - 32 each
+   * - 0x13C
+     - ``FWD_SPEED``
+     - Port receive latches
+     - RW
+     - 32
    * - 0x200
      - ``SYNC_CTRL``
      - SYNC generator

@@ -12,13 +12,13 @@ Captures
 ~~~~~~~~
 
 A port-0 start of frame sampled at edge E captures the raw time
-``raw0 = {time(E).ns, time(E).frac[31:24]}`` and its phase code ``c0``, and
-requests ``JOB_FRAME`` with the delay and offset in force. Its results are kept
-for the frame:
+``raw0 = {time(E).ns, time(E).frac[31:24]}``, its phase code ``c0`` and its
+speed bit ``g0``, and requests ``JOB_FRAME`` with the delay and offset in force.
+Its results are kept for the frame:
 
 .. code::
 
-   t0     = raw0 - (1440 + 30 * c0 + 15)                      (mod 2^72)
+   t0     = raw0 - K(g0, c0)                                    (mod 2^72)
    local0 = t0 - OFFSET_IN_FORCE * 256                          (mod 2^72)
 
 The offset in force is the offset that the datagram engine applies (section
@@ -33,7 +33,11 @@ holding slot:
 .. code::
 
    rawk = {time(E).ns[31:0], time(E).frac[31:24]}               (40 bits)
-   tk   = rawk - (1440 + 30 * ck + 15)                          (mod 2^40)
+   tk   = rawk - K(gk, ck)                                      (mod 2^40)
+
+K(g, c) is the correction of `Timestamps and phase codes`_ for the speed bit g
+(1455 + 30c at 100 Mb/s, 1928 + 16c at 1 Gb/s), taken with the code and speed
+bit of the same event.
 
 Later starts of frame on that port are ignored until the next port-0 start of
 frame. The capture happens whether or not a measurement is armed, because a
@@ -72,9 +76,9 @@ When a measurement starts, ``RX_STATUS`` bits DONE, INVALID, VALID and
 LOOP_RANGE are cleared, and ``RX_ARM`` bit ARMED is set. A port-0 value that is
 already converted is written at once. Each port k is converted as soon as its
 capture and the port-0 value are both present, through ``JOB_PORTk`` with
-``b = t0[39:0]`` and ``c = FWDk``. The job reads ``FWDk`` in its grant clock,
-so a write of ``FWDk`` that is on the register path in clock w is used by jobs
-granted from clock w + 1 on. Write ``FWDk`` while no measurement runs. The
+``b = t0[39:0]`` and ``c = FWDk``. The job reads ``FWDk`` and its speed tag in
+``FWD_SPEED`` in its grant clock, so a write of either that is on the register
+path in clock w is used by jobs granted from clock w + 1 on. Write ``FWDk`` while no measurement runs. The
 registers receive:
 
 .. list-table::
@@ -117,6 +121,54 @@ set and the ``IRQ_RX_DONE`` event pulses for one clock, all in the same clock:
 * two clocks after the arm with ``NUM_PORTS`` = 1, when a datagram arm in
   clock a finds port 0 already converted and writes ``RX0`` at the end of
   clock a (completion in clock a + 2).
+
+Gigabit ports
+~~~~~~~~~~~~~
+
+With ``GBE_EN`` = 1 every built port can run at 100 Mb/s or at 1 Gb/s, and one
+node can mix speeds. The speed bit ``g`` of a start of frame on port p is
+``i_sof_gbe[p]``. With ``GBE_EN`` = 0 it is 0 for every event, none of the
+status bits below is ever set and ``FWD_SPEED`` reads zero. The speed bit is
+captured with the raw time and the code and travels with them to the
+conversion, so a port that changes speed between frames needs no register
+write.
+
+A gigabit start of frame with code 30 or 31 is converted as code 29, and it is
+otherwise captured as usual. Such an event on a built port in clock s, whether
+it is captured or not, sets the sticky bit CODE_RANGE at the end of clock
+s + 1. A 100 Mb/s event never sets it, whatever bit 4 of its code holds.
+
+Each built port keeps the speed of its last start of frame, counting every
+start of frame on the port outside reset, captured or not. The first one after
+reset only records its speed. A start of frame in clock s at the other speed
+sets the port's sticky bit SPEED_CHANGED at the end of clock s + 1, raises the
+``IRQ_SPEED`` event in clock s + 1 and records the new speed. Starts of frame
+on several ports in one clock count each.
+
+``RX_STATUS`` bit SPEED of port p holds the speed bit of the capture that
+wrote ``RXp`` in the current measurement. It is set with VALID bit p and
+cleared when a measurement starts, so the master can pick the forwarding
+constant and cable model that fit.
+
+A forwarding constant holds only for the speeds at which it was measured. Each
+``FWDk`` therefore has a speed tag in ``FWD_SPEED``: the speed of port 0 and the
+speed of port k that the constant belongs to. Write the tag with the constant.
+``JOB_PORTk`` reads the tag in its grant clock, like ``FWDk``, and compares it
+with the speed bits of the measured frame's port-0 capture and of the port-k
+capture:
+
+* Tag and speeds match: ``LOOPk`` is formed as above. A loop difference across
+  a pair of mixed speeds is exact, because each end carries its own
+  correction.
+* They differ: ``RXk`` and its ``RX_FRAC`` byte are written, VALID bit k is set,
+  and ``LOOPk`` keeps its previous value. LOOP_RANGE bit k is not set, and the
+  sticky bit TAG_MISMATCH of port k is set in the clock in which VALID bit k
+  is set.
+
+When port 0 is slower than port k, the frame-processing unit must store part
+of the frame before it can forward it at the higher rate. The forwarding time
+then depends on the frame length, and a constant measured with one frame length
+holds only for that length.
 
 Steps during a measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -169,8 +221,9 @@ Registers
 ~~~~~~~~~
 
 Removed ports (``NUM_PORTS``) and, with ``LOOP_DIFF_EN`` = 0, ``LOOP1`` to
-``LOOP3`` and ``FWD1`` to ``FWD3`` read as zero and ignore writes. Offsets 0x12C
-and 0x13C are not mapped.
+``LOOP3``, ``FWD1`` to ``FWD3`` and ``FWD_SPEED`` read as zero and ignore
+writes, and so does ``FWD_SPEED`` with ``GBE_EN`` = 0. The tag bits of a removed
+port read as zero. Offset 0x12C is not mapped.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +270,13 @@ and 0x13C are not mapped.
      - RW
      - 0
      - Forwarding constant, unsigned {ns[23:0], frac[7:0]}
+   * - 0x13C
+     - ``FWD_SPEED``
+     - RW
+     - 0
+     - Speed tag of ``FWDk``, 1 for 1 Gb/s: bit 2k - 2 the speed of port 0,
+       bit 2k - 1 the speed of port k ([1:0] ``FWD1``, [3:2] ``FWD2``,
+       [5:4] ``FWD3``)
 
 .. list-table:: RX_STATUS
    :header-rows: 1
@@ -243,6 +303,10 @@ and 0x13C are not mapped.
      - W1C
      - A datagram arm was ignored because the previous measurement was still
        converting
+   * - [4]
+     - CODE_RANGE
+     - W1C
+     - A gigabit start of frame came with code 30 or 31
    * - [11:8]
      - VALID
      - RO
@@ -252,6 +316,21 @@ and 0x13C are not mapped.
      - LOOP_RANGE
      - RO
      - Bit 12 + k: ``LOOPk`` saturated. Cleared when a measurement starts
+   * - [19:16]
+     - SPEED
+     - RO
+     - Bit 16 + p: ``RXp`` was captured at 1 Gb/s. Set with VALID bit p and
+       cleared when a measurement starts
+   * - [23:21]
+     - TAG_MISMATCH
+     - W1C
+     - Bit 20 + k: a port-k conversion found speeds other than the tag of
+       ``FWDk`` and left ``LOOPk`` unchanged
+   * - [27:24]
+     - SPEED_CHANGED
+     - W1C
+     - Bit 24 + p: a start of frame on port p came at the other speed than the
+       one before it
 
 A sticky bit that is set and written with one in the same clock stays set. A
 measurement that starts in the clock in which a status bit is written clears it
@@ -261,5 +340,6 @@ Reset
 ~~~~~
 
 Reset clears every register of the unit, the pending arm and all slots.
-``FWD1`` to ``FWD3`` return to zero. After reset the latches wait for a port-0
+``FWD1`` to ``FWD3`` and ``FWD_SPEED`` return to zero, and every port forgets
+the speed of its last start of frame. After reset the latches wait for a port-0
 start of frame, and starts of frame on ports 1 to 3 before it are ignored.

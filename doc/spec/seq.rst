@@ -17,7 +17,11 @@ Jobs
 Each unit that needs arithmetic is a job source with its own request line. The
 operands are timestamps in the ``ts_t`` format of 64-bit nanoseconds and an
 8-bit fraction, two's complement where signed. ``K(L, c)`` is the phase-code
-correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
+correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_, and
+``K(g, c)`` the start-of-frame correction for the speed bit g: K(``SOF_LATENCY``,
+c[3:0]) for g = 0, and ``SOF_LATENCY_GBE * 480 + 16 * min(c, 29) + 8`` for
+g = 1. The sequencer forms it from the code and the speed bit that the source
+presents with the raw time.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +32,8 @@ correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
      - Results, in broadcast order
      - Operations
    * - ``JOB_FRAME``
-     - a = port-0 raw time, code, b = delay, c = {offset, 0x00}
-     - sel0 t0 = a - K(``SOF_LATENCY``, code), sel1 t0 - b, sel2 t0 - c
+     - a = port-0 raw time, code, speed bit g, b = delay, c = {offset, 0x00}
+     - sel0 t0 = a - K(g, code), sel1 t0 - b, sel2 t0 - c
      - 6
    * - ``JOB_TDIFF``
      - a = compensated t0, b = {written ns, 0x80}, mode[0] = 4-byte write
@@ -37,9 +41,10 @@ correction ``L * 480 + 30 * c + 15`` of `Timestamps and phase codes`_.
        and sign-extended from bit 39
      - 2, or 1 for a 4-byte write
    * - ``JOB_PORT1`` to ``JOB_PORT3``
-     - a = raw time {ns[31:0], frac}, code, b = t0[39:0], c = forwarding
-       constant, d = {offset, 0x00}, mode[0] = form the loop difference
-     - sel0 t_k = (a - K(``SOF_LATENCY``, code)) mod 2^40, sel1 (only with
+     - a = raw time {ns[31:0], frac}, code, speed bit g, b = t0[39:0],
+       c = forwarding constant, d = {offset, 0x00}, mode[0] = form the loop
+       difference
+     - sel0 t_k = (a - K(g, code)) mod 2^40, sel1 (only with
        mode[0]) ((t_k - b) mod 2^40) - c as a signed value, sel2
        (t_k - d) mod 2^40
      - 4, or 2 without the loop difference
@@ -204,8 +209,9 @@ clock to execute and one on the bus, in the 40th clock. Every job therefore
 finishes within 40 clocks, two clocks inside the budget. A new job, or an
 operation added to a job, needs a new count.
 
-With the byte-interface spacing, requests of ``JOB_FRAME`` and ``JOB_TDIFF``
-are at least 42 clocks apart. Each of the two finishes within 40 clocks of its
+With the byte-interface spacing, which holds at 100 Mb/s and at 1 Gb/s
+(section `Datagram byte interface`_), requests of ``JOB_FRAME`` and
+``JOB_TDIFF`` are at least 42 clocks apart. Each of the two finishes within 40 clocks of its
 request and the time difference follows the frame job in the round-robin
 order, so they are never both ahead of a request. The worst case is then 36
 operations, and every job finishes within 38 clocks.

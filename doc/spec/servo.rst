@@ -482,7 +482,8 @@ missing, malformed or empty.
      - e with 256 (x + path) - DELAY + DELAY_ref, where path is the time
        that passes on the follower between the two frame starts, and DELAY and
        DELAY_ref are the follower's and the reference's ``DELAY``
-     - 161 units of 2^-8 ns (0.63 ns)
+     - The bound of the speed pair below, 163 units of 2^-8 ns (0.64 ns) for
+       two 100 Mb/s stamps
    * - Closed loop
      - The recorded trim with the loop run in double precision for up to 8
        updates from each recorded error and trim, measuring x without
@@ -509,12 +510,17 @@ allows between a true error and its difference:
 
 * 128 units because the inserted time is truncated to whole nanoseconds and
   read back as the middle of its nanosecond (section `Time-datagram engine`_),
-* 2 x 15 units for the middle of the phase-code interval at the two start-of-
-  frame stamps, each within half a fine step (58.6 ps) of the event,
-* 2 x 1 unit for the 8-bit fraction of the two stamps, which drops the lower
-  fraction bits,
-* 1 unit for the latency counted in nominal ticks, at most 0.9 ps per stamp,
-  and for rounding.
+* for each of the two start-of-frame stamps, the reference's and this node's
+  port-0 stamps of the frame: half a fine step for the middle of the
+  phase-code interval (15 units at 100 Mb/s, 8 units at 1 Gb/s), 1 unit for the
+  8-bit fraction, which drops the lower fraction bits, and 1 unit for the
+  latency counted in nominal ticks, at most 2.8 ps at 100 Mb/s and 3.75 ps at
+  1 Gb/s (section `Timestamps and phase codes`_),
+* 1 unit for rounding.
+
+The bound is 163 units when both stamps are taken at 100 Mb/s, 156 units for a
+mixed pair and 149 units when both are taken at 1 Gb/s. The loop model takes
+the pair from the speeds recorded with each difference.
 
 The closed loop restarts at every update from the recorded error, the recorded
 trim and the replayed integrator, and compares its trim with the recorded one
@@ -523,7 +529,8 @@ times. It takes its gains, and each start from I = -trim, from the recorded
 states, which the first check has matched, and a gap in the recorded cycles,
 where a step may land, ends its run. The model's difference carries no
 quantization, so the recorded
-difference can differ from it by up to 161 units at every update, on top of
+difference can differ from it by up to the bound of its speed pair at every
+update, on top of
 the effect of earlier trim differences on the follower's error. The script
 follows these deviations through the loop as a worst case. Where the model's
 value is farther from a saturation, a clamp, an anti-windup decision or the
