@@ -30,6 +30,16 @@
    * - A status event and a write of one to the same bit of ``RX_STATUS`` in
        one clock, or a measurement start in that clock
      - `Port receive latches`_, subsection Registers
+   * - A write of ``FWDk`` or ``FWD_SPEED`` in the grant clock of its port
+       job, a speed change and a clear of SPEED_CHANGED or CODE_RANGE in one
+       clock, and starts of frame at other speeds on several ports in one clock
+     - `Port receive latches`_, subsections Arming, Gigabit ports and
+       Registers
+   * - A write of ``DELAY`` in the clock of a port-0 start of frame at the
+       other speed, and a frame that writes ``DELAY`` and makes a reference
+       write
+     - `Time-datagram engine`_, subsections Delay and link speed and Requests
+       that meet
    * - A step against an open frame or a receive-time measurement
      - `Time-datagram engine`_, subsection Offset and delay, and
        `Port receive latches`_, subsection Steps during a
