@@ -3,6 +3,7 @@
 #
 # Draws lines of the unit RTL with shuf and picks each line's fault from a fixed operator list.
 # Usage: draw.sh SEED COUNT FILE... > rows.tsv
+# With DRAW_SINCE set to a git revision, only lines added or changed since that revision are eligible.
 # Rows are appended to the table by hand; earlier rows are never redrawn.
 set -eu
 seed=${1:?seed}
@@ -40,6 +41,23 @@ for file in "$@"; do
     { print file "\t" NR "\t" $0 }
   ' "$file"
 done > "$candidates"
+
+# Keep the lines added or changed since DRAW_SINCE
+if [ -n "${DRAW_SINCE:-}" ]; then
+  changed=$(mktemp)
+  for file in "$@"; do
+    git diff -U0 "$DRAW_SINCE" -- "$file" | awk -v file="$file" '
+      /^@@/ {
+        split($3, range, ",")
+        first = substr(range[1], 2)
+        count = (range[2] == "") ? 1 : range[2]
+        for (n = first; n < first + count; n++) print file "\t" n
+      }'
+  done > "$changed"
+  awk -F '\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } ($1 "\t" $2) in keep' "$changed" "$candidates" > "$candidates.new"
+  mv "$candidates.new" "$candidates"
+  rm -f "$changed"
+fi
 
 classify() {
   if [[ $1 =~ (if\ \(|==|!=|\&\&|\|\||\?|case|state|valid|_req|_gnt|_busy|_pending|(^|[^0-9])1\'b) ]]; then
