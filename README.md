@@ -4,7 +4,7 @@ Otley-DC is the distributed-clock unit of an EtherCAT slave controller for servo
 nanosecond system time with a 32-bit fraction on one 533.33 MHz clock, stamps start-of-frame events at
 117 ps resolution, inserts its compensated time into passing datagrams, steers its rate to a reference with a
 hardware PI servo, drives SYNC outputs with fine delay codes and timestamps LATCH input edges. It is written
-in SystemVerilog and targets ASAP7. This is release 1.0, and the `ID` register reports version 0x10.
+in SystemVerilog and targets ASAP7. This is release 1.1, and the `ID` register reports version 0x11.
 
 ```
      i_sof_valid/phase[4]       datagram bytes                 APB4
@@ -34,6 +34,7 @@ in SystemVerilog and targets ASAP7. This is release 1.0, and the `ID` register r
 |---|---|
 | Time base: 64-bit ns, 32-bit fraction, 1.875 ns tick with trim, split carry with lookahead, load, step and offset step | built |
 | Port receive latches: four ports, phase codes, local receive times, hardware loop differences | built |
+| Gigabit ports: every port at 100 Mb/s or 1 Gb/s with its own phase code, speed tags on the forwarding constants, speed-change status and interrupt, differences dropped while the delay belongs to the other speed | built |
 | Time-datagram engine: inserted compensated time, 4- and 8-byte reference writes, staged offset and delay | built |
 | Arithmetic sequencer: one shared 40-bit adder, micro-programmed jobs, round robin, every job within 40 clocks | built |
 | Drift servo: PI loop with shift gains from -16 to +15, saturation, anti-windup, clamp and slew limit | built |
@@ -60,9 +61,10 @@ removes one LATCH input). There are no RAMs, clock gates, synchronizers or vendo
 | `FINE_EN` | 0 or 1 | 1 | 0 |
 | `HOLDOVER_EN` | 0 or 1 | 1 | 0 |
 | `LOOP_DIFF_EN` | 0 or 1 | 1 | 0 |
+| `GBE_EN` | 0 or 1 | 1 | 0 |
 
 A removed feature keeps its ports, drives its outputs low and reads as zero, and the `ID` register tells
-software which features are built (0xDC10_0F24 in the default build, 0xDC10_0001 in the minimal build).
+software which features are built (0xDC11_1F24 in the default build, 0xDC11_0001 in the minimal build).
 
 Everything runs on `i_clk` at 533.33 MHz (1.875 ns), APB included. `i_rst_n` is synchronous and active low,
 and it must come from a register on `i_clk`. The frame-processing unit, the PHY converters and the SYNC and
@@ -89,10 +91,10 @@ interface and the outcome wherever two requests meet. The design review table is
 | Command | What it runs |
 |---|---|
 | `make ci` | The full check that CI runs: `lint`, `test`, `coverage`, `elab`, `formal` and `mutants` |
-| `make lint` | Verilator `-Wall` and slang on all nine builds, waivers in `dv/lint/waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on all ten builds, waivers in `dv/lint/waivers.vlt` |
 | `make test` | Every self-checking test in `dv/tests.list` on the simulator, the three-node line included |
 | `make coverage` | Line and branch coverage of the RTL and the cover points in Verilator, over the subset given in `doc/verification.rst` |
-| `make elab` | Structural checks of all nine builds: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Structural checks of all ten builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs under `dv/formal` and the exhaustive check of the SYNC placement rule |
 | `make mutants` | Every row of the mutant table `dv/mutants/mutants.tsv`, killed by its tests or proved equivalent |
 | `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI) |
