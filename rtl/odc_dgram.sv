@@ -2,40 +2,45 @@
 
 module odc_dgram
   import odc_pkg::*;
-(
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_sof,
-    input  logic                 i_dg_valid,
-    input  logic      [    11:0] i_dg_addr,
-    input  logic                 i_dg_read,
-    input  logic                 i_dg_write,
-    input  logic      [     7:0] i_dg_wdata,
-    output logic      [     7:0] o_dg_rdata,
-    output logic                 o_dg_rvalid,
-    input  logic                 i_dg_frame_end,
-    input  logic                 i_dg_frame_ok,
-    input  ctrl_t                i_ctrl,
-    input  logic                 i_step,
-    input  reg_req_t             i_reg_req,
-    output reg_rsp_t             o_reg_rsp,
-    output reg_req_t             o_dg_req,
-    input  logic      [    63:0] i_dg_rdata,
-    output logic                 o_seq_req,
-    input  logic                 i_seq_gnt,
-    output seq_opnd_t            o_seq_opnd,
-    input  seq_res_t             i_seq_res,
-    output logic      [    31:0] o_delay,
-    output logic      [NS_W-1:0] o_offset,
-    output logic                 o_tdiff_valid,
-    output logic      [    31:0] o_tdiff,
-    output logic                 o_irq_tdiff,
-    output logic                 o_irq_err
+#(
+    parameter  bit GBE_EN       = 1'b1,
+    localparam int DG_ADDR_W    = 12,
+    localparam int BYTE_W       = 8,
+    localparam int WORD_W       = 32,
+    localparam int GROUP_DATA_W = 2 * WORD_W
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_sof,
+    input  logic                         i_sof_gbe,
+    input  logic                         i_dg_valid,
+    input  logic      [   DG_ADDR_W-1:0] i_dg_addr,
+    input  logic                         i_dg_read,
+    input  logic                         i_dg_write,
+    input  logic      [      BYTE_W-1:0] i_dg_wdata,
+    output logic      [      BYTE_W-1:0] o_dg_rdata,
+    output logic                         o_dg_rvalid,
+    input  logic                         i_dg_frame_end,
+    input  logic                         i_dg_frame_ok,
+    input  ctrl_t                        i_ctrl,
+    input  logic                         i_step,
+    input  reg_req_t                     i_reg_req,
+    output reg_rsp_t                     o_reg_rsp,
+    output reg_req_t                     o_dg_req,
+    input  logic      [GROUP_DATA_W-1:0] i_dg_rdata,
+    output logic                         o_seq_req,
+    input  logic                         i_seq_gnt,
+    output seq_opnd_t                    o_seq_opnd,
+    input  seq_res_t                     i_seq_res,
+    output logic      [      WORD_W-1:0] o_delay,
+    output logic      [        NS_W-1:0] o_offset,
+    output logic                         o_tdiff_valid,
+    output logic      [      WORD_W-1:0] o_tdiff,
+    output logic                         o_irq_tdiff,
+    output logic                         o_irq_err
 );
 
   // Bytes, words and lanes
-  localparam int BYTE_W = 8;
-  localparam int WORD_W = 32;
   localparam int WORD_BYTES = WORD_W / BYTE_W;
   localparam int NS_BYTES = NS_W / BYTE_W;
   localparam int LANE_W = $clog2(NS_BYTES);
@@ -45,10 +50,20 @@ module odc_dgram
   localparam int SPACE_W = 6;
   localparam logic [SPACE_W-1:0] SPACE_MIN = SPACE_W'(SEQ_BUDGET);
   localparam logic [SPACE_W-1:0] DELIVER_AT = SPACE_W'(SEQ_BUDGET + 1);
-  localparam logic [11:3] GROUP_TIME = REG_SYSTIME_LO[11:3];
-  localparam logic [11:3] GROUP_DELAY = REG_DELAY[11:3];
-  localparam logic [11:3] GROUP_OFFSET = REG_OFFSET_LO[11:3];
-  localparam logic [11:3] GROUP_STATUS = REG_DG_STATUS[11:3];
+
+  // Result fields of the sequencer
+  localparam logic [1:0] SEL_COMP = 2'd1;
+  localparam int FLAG_RANGE = 0;
+
+  // Address fields of a group and a word
+  localparam int ADDR_MSB = DG_ADDR_W - 1;
+  localparam int GROUP_LSB = LANE_W;
+  localparam int WORD_LSB = WORD_LANE_W;
+  localparam logic [ADDR_MSB:GROUP_LSB] GROUP_TIME = REG_SYSTIME_LO[ADDR_MSB:GROUP_LSB];
+  localparam logic [ADDR_MSB:GROUP_LSB] GROUP_DELAY = REG_DELAY[ADDR_MSB:GROUP_LSB];
+  localparam logic [ADDR_MSB:GROUP_LSB] GROUP_OFFSET = REG_OFFSET_LO[ADDR_MSB:GROUP_LSB];
+  localparam logic [ADDR_MSB:GROUP_LSB] GROUP_STATUS = REG_DG_STATUS[ADDR_MSB:GROUP_LSB];
+
   localparam logic [TS_FRAC_W-1:0] HALF_NS = {1'b1, (TS_FRAC_W - 1)'(0)};
   localparam logic [NS_BYTES-1:0] FOUR_BYTES = NS_BYTES'({WORD_BYTES{1'b1}});
 
@@ -68,7 +83,11 @@ module odc_dgram
   localparam int ST_STALE = 5;
   localparam int ST_RANGE = 6;
   localparam int ST_IGNORED = 7;
-  localparam int ST_W = 8;
+  localparam int ST_SPEED = 8;
+  localparam int ST_W = 9;
+
+  // The SPEED bit is left out of a build without gigabit ports
+  localparam logic [ST_W-1:0] ST_BUILT = {GBE_EN, (ST_W - 1)'('1)};
 
   // Read pipeline kinds
   typedef enum logic [1:0] {
@@ -84,142 +103,148 @@ module odc_dgram
   } rd_stage_t;
 
   // Frame context
-  logic                       frame_open_r;
-  logic                       frame_job_r;
-  logic                       no_time_r;
-  logic                       comp_valid_r;
-  logic      [      TS_W-1:0] comp_r;
-  logic                       stale_r;
-  logic      [   SPACE_W-1:0] since_sof_r;
-  logic      [   SPACE_W-1:0] since_end_r;
+  logic                           frame_open_r;
+  logic                           frame_job_r;
+  logic                           no_time_r;
+  logic                           comp_valid_r;
+  logic      [          TS_W-1:0] comp_r;
+  logic                           stale_r;
+  logic      [       SPACE_W-1:0] since_sof_r;
+  logic      [       SPACE_W-1:0] since_end_r;
 
   // Collected and staged bytes
-  logic      [      NS_W-1:0] ref_ns_r;
-  logic      [  NS_BYTES-1:0] ref_mask_r;
-  logic      [    WORD_W-1:0] stage_delay_r;
-  logic      [WORD_BYTES-1:0] stage_delay_mask_r;
-  logic      [      NS_W-1:0] stage_offset_r;
-  logic      [  NS_BYTES-1:0] stage_offset_mask_r;
-  logic                       delay_wait_r;
-  logic                       offset_wait_r;
+  logic      [          NS_W-1:0] ref_ns_r;
+  logic      [      NS_BYTES-1:0] ref_mask_r;
+  logic      [        WORD_W-1:0] stage_delay_r;
+  logic      [    WORD_BYTES-1:0] stage_delay_mask_r;
+  logic      [          NS_W-1:0] stage_offset_r;
+  logic      [      NS_BYTES-1:0] stage_offset_mask_r;
+  logic                           delay_wait_r;
+  logic                           offset_wait_r;
 
   // Read pipeline and snapshot
-  rd_stage_t                  stage1_r;
-  rd_stage_t                  stage2_r;
-  rd_stage_t                  stage3_r;
-  logic      [          11:3] snap_group_r;
-  logic                       snap_valid_r;
-  logic                       rvalid_r;
-  logic      [    BYTE_W-1:0] rdata_r;
-  logic                       req_rd_r;
-  logic                       req_wr_r;
-  req_kind_e                  req_kind_r;
-  logic      [          11:2] req_addr_r;
-  logic      [    BYTE_W-1:0] req_byte_r;
-  logic      [    LANE_W-1:0] req_lane_r;
+  rd_stage_t                      stage1_r;
+  rd_stage_t                      stage2_r;
+  rd_stage_t                      stage3_r;
+  logic      [ADDR_MSB:GROUP_LSB] snap_group_r;
+  logic                           snap_valid_r;
+  logic                           rvalid_r;
+  logic      [        BYTE_W-1:0] rdata_r;
+  logic                           req_rd_r;
+  logic                           req_wr_r;
+  req_kind_e                      req_kind_r;
+  logic      [ ADDR_MSB:WORD_LSB] req_addr_r;
+  logic      [        BYTE_W-1:0] req_byte_r;
+  logic      [        LANE_W-1:0] req_lane_r;
 
   // Time difference job, its result held in comp_r until delivery
-  logic                       tdiff_req_r;
-  logic                       tdiff_run_r;
-  logic                       tdiff_wait_r;
-  logic                       tdiff_held_r;
-  logic                       tdiff_stale_r;
-  logic                       tdiff_range_r;
-  logic                       tdiff_four_r;
+  logic                           tdiff_req_r;
+  logic                           tdiff_run_r;
+  logic                           tdiff_wait_r;
+  logic                           tdiff_held_r;
+  logic                           tdiff_stale_r;
+  logic                           tdiff_range_r;
+  logic                           tdiff_four_r;
+
+  // Speed of the open frame against the speed DELAY was written for
+  logic                           delay_write;
+  logic                           speed_differs;
+  logic                           tdiff_speed;
 
   // Registers
-  logic      [    WORD_W-1:0] delay_r;
-  logic      [      NS_W-1:0] offset_r;
-  logic      [    WORD_W-1:0] time_diff_r;
-  logic      [      ST_W-1:0] status_r;
-  logic      [   COUNT_W-1:0] ignored_r;
-  logic                       irq_err_r;
+  logic      [        WORD_W-1:0] delay_r;
+  logic      [          NS_W-1:0] offset_r;
+  logic      [        WORD_W-1:0] time_diff_r;
+  logic      [          ST_W-1:0] status_r;
+  logic      [       COUNT_W-1:0] ignored_r;
+  logic                           irq_err_r;
 
   // Sequencer results
-  logic                       res_frame;
-  logic                       res_frame_last;
-  logic                       res_comp;
-  logic                       res_tdiff;
-  logic      [    WORD_W-1:0] res_saturated;
+  logic                           res_frame;
+  logic                           res_frame_last;
+  logic                           res_comp;
+  logic                           res_tdiff;
+  logic      [        WORD_W-1:0] res_saturated;
 
   // Frame events
-  logic                       sof_take;
-  logic                       sof_abort;
-  logic                       sof_early;
-  logic                       sof_no_time;
-  logic                       end_take;
-  logic                       end_good;
-  logic                       end_early;
+  logic                           sof_take;
+  logic                           sof_abort;
+  logic                           sof_early;
+  logic                           sof_no_time;
+  logic                           end_take;
+  logic                           end_good;
+  logic                           end_early;
 
   // Byte decode
-  logic      [    LANE_W-1:0] lane;
-  logic      [          11:3] byte_group;
-  logic                       byte_take;
-  logic                       byte_early;
-  logic                       byte_rd;
-  logic                       byte_wr;
-  logic                       is_time;
-  logic                       is_delay;
-  logic                       is_offset;
-  logic                       is_arm;
-  logic                       rd_time;
-  logic                       rd_snap_new;
-  logic                       rd_snap_old;
-  logic                       wr_time;
-  logic                       wr_delay;
-  logic                       wr_offset;
-  logic                       wr_arm;
-  logic                       wr_ignored;
+  logic      [        LANE_W-1:0] lane;
+  logic      [ADDR_MSB:GROUP_LSB] byte_group;
+  logic                           byte_take;
+  logic                           byte_early;
+  logic                           byte_rd;
+  logic                           byte_wr;
+  logic                           is_time;
+  logic                           is_delay;
+  logic                           is_offset;
+  logic                           is_arm;
+  logic                           rd_time;
+  logic                           rd_snap_new;
+  logic                           rd_snap_old;
+  logic                           wr_time;
+  logic                           wr_delay;
+  logic                           wr_offset;
+  logic                           wr_arm;
+  logic                           wr_ignored;
 
   // Inserted time byte
-  logic                       time_late;
-  logic      [    BYTE_W-1:0] time_byte;
+  logic                           time_late;
+  logic      [        BYTE_W-1:0] time_byte;
 
   // Reference write
-  logic      [  NS_BYTES-1:0] ref_mask_end;
-  logic                       ref_four;
-  logic                       ref_eight;
-  logic                       ref_partial;
-  logic                       tdiff_start;
-  logic                       tdiff_lost;
-  logic                       tdiff_stale;
-  logic                       tdiff_busy;
+  logic      [      NS_BYTES-1:0] ref_mask_end;
+  logic                           ref_four;
+  logic                           ref_eight;
+  logic                           ref_partial;
+  logic                           tdiff_start;
+  logic                           tdiff_lost;
+  logic                           tdiff_stale;
+  logic                           tdiff_busy;
 
   // Difference delivery
-  logic                       tdiff_due;
-  logic                       tdiff_keep;
-  logic                       tdiff_raise;
-  logic                       tdiff_too_late;
-  logic                       tdiff_step_drop;
-  logic                       tdiff_sof_drop;
+  logic                           tdiff_due;
+  logic                           tdiff_keep;
+  logic                           tdiff_raise;
+  logic                           tdiff_too_late;
+  logic                           tdiff_step_drop;
+  logic                           tdiff_sof_drop;
 
   // Errors and register access
-  logic      [      ST_W-1:0] err_set;
-  logic                       unused_inputs;
-  logic      [          11:3] group;
-  logic                       reg_wr;
-  logic      [      ST_W-1:0] status_clear;
-  logic                       ignored_clear;
+  logic      [          ST_W-1:0] err_set;
+  logic                           unused_inputs;
+  logic      [ADDR_MSB:GROUP_LSB] group;
+  logic                           reg_wr;
+  logic      [          ST_W-1:0] status_clear;
+  logic      [          ST_W-1:0] status_strobe;
+  logic                           ignored_clear;
 
   // Read pipeline input and shared-path requests
-  rd_stage_t                  stage_in;
-  logic                       byte_access;
-  logic                       delay_due;
-  logic                       offset_due;
-  logic                       req_rd_nxt;
-  logic                       req_wr_nxt;
-  req_kind_e                  req_kind_nxt;
-  logic      [          11:2] req_addr_nxt;
+  rd_stage_t                      stage_in;
+  logic                           byte_access;
+  logic                           delay_due;
+  logic                           offset_due;
+  logic                           req_rd_nxt;
+  logic                           req_wr_nxt;
+  req_kind_e                      req_kind_nxt;
+  logic      [ ADDR_MSB:WORD_LSB] req_addr_nxt;
 
   // Decode sequencer results
   assign res_frame      = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
   assign res_frame_last = res_frame && i_seq_res.last;
-  assign res_comp       = res_frame && i_seq_res.sel == 2'd1 && !no_time_r;
+  assign res_comp       = res_frame && i_seq_res.sel == SEL_COMP && !no_time_r;
   assign res_tdiff      = i_seq_res.valid && i_seq_res.job == JOB_TDIFF && i_seq_res.last;
 
   // Saturate the difference to {ns[23:0], frac[7:0]}
   always_comb begin
-    if (!i_seq_res.flag[0]) begin
+    if (!i_seq_res.flag[FLAG_RANGE]) begin
       res_saturated = i_seq_res.value[WORD_W-1:0];
     end else if (i_seq_res.value[TS_W-1]) begin
       res_saturated = {1'b1, (WORD_W - 1)'(0)};
@@ -235,19 +260,19 @@ module odc_dgram
   assign sof_no_time = i_sof && frame_job_r && !res_frame_last;
   assign end_take = i_dg_frame_end && frame_open_r && !i_sof;
   assign end_good = end_take && i_dg_frame_ok;
-  assign end_early = end_take && since_sof_r < SPACE_MIN;
+  assign end_early = end_good && since_sof_r < SPACE_MIN;
 
   // Decode the byte
   assign lane = i_dg_addr[LANE_W-1:0];
-  assign byte_group = i_dg_addr[11:3];
+  assign byte_group = i_dg_addr[ADDR_MSB:GROUP_LSB];
   assign byte_take = i_dg_valid && frame_open_r;
   assign byte_early = byte_take && (since_sof_r < SPACE_MIN || i_sof);
   assign byte_rd = byte_take && i_dg_read;
   assign byte_wr = byte_take && i_dg_write;
   assign is_time = byte_group == GROUP_TIME;
-  assign is_delay = i_dg_addr[11:2] == REG_DELAY[11:2];
+  assign is_delay = i_dg_addr[ADDR_MSB:WORD_LSB] == REG_DELAY[ADDR_MSB:WORD_LSB];
   assign is_offset = byte_group == GROUP_OFFSET;
-  assign is_arm = i_dg_addr[11:2] == REG_RX_ARM[11:2];
+  assign is_arm = i_dg_addr[ADDR_MSB:WORD_LSB] == REG_RX_ARM[ADDR_MSB:WORD_LSB];
   assign rd_time = byte_rd && is_time;
   assign rd_snap_old = byte_rd && !is_time && snap_valid_r && snap_group_r == byte_group;
   assign rd_snap_new = byte_rd && !is_time && !rd_snap_old;
@@ -270,7 +295,9 @@ module odc_dgram
   assign tdiff_stale = end_good && (ref_four || ref_eight) && (stale_r || i_step);
   assign tdiff_lost = end_good && (ref_four || ref_eight) && !tdiff_stale &&
                       (!comp_valid_r || tdiff_busy);
-  assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost;
+  assign tdiff_speed = end_good && (ref_four || ref_eight) && speed_differs;
+  assign tdiff_start = end_good && (ref_four || ref_eight) && !tdiff_stale && !tdiff_lost &&
+                       !tdiff_speed;
 
   // Deliver the difference in the fixed clock after the frame end. A frame
   // end that could restart since_end_r before then needs a start of frame
@@ -294,23 +321,27 @@ module odc_dgram
     err_set[ST_STALE] = tdiff_stale || tdiff_step_drop;
     err_set[ST_RANGE] = tdiff_raise && tdiff_range_r;
     err_set[ST_IGNORED] = wr_ignored;
+    err_set[ST_SPEED] = tdiff_speed;
   end
 
   // Reads have no side effects, all writers are treated alike and the servo enable is not needed
   assign unused_inputs = ^{i_reg_req.rd, i_reg_req.dg, i_ctrl.servo_en};
 
   // Decode register access
-  assign group = i_reg_req.addr[11:3];
+  assign group = i_reg_req.addr[ADDR_MSB:GROUP_LSB];
   assign reg_wr = i_reg_req.wr;
 
   always_comb begin
-    status_clear = '0;
-    if (reg_wr && group == GROUP_STATUS && i_reg_req.wstrb[0]) begin
-      status_clear = i_reg_req.wdata[ST_W-1:0];
+    for (int b = 0; b < ST_W; b++) begin
+      status_strobe[b] = i_reg_req.wstrb[b/BYTE_W];
     end
   end
 
-  assign ignored_clear = reg_wr && group == GROUP_STATUS && |i_reg_req.wstrb[7:4];
+  assign status_clear = reg_wr && group == GROUP_STATUS ? i_reg_req.wdata[ST_W-1:0] & status_strobe
+                        : '0;
+  assign delay_write = reg_wr && group == GROUP_DELAY && |i_reg_req.wstrb[WORD_BYTES-1:0];
+
+  assign ignored_clear = reg_wr && group == GROUP_STATUS && |i_reg_req.wstrb[NS_BYTES-1:WORD_BYTES];
 
   // Frame context and spacing counters
   always_ff @(posedge i_clk) begin
@@ -386,7 +417,7 @@ module odc_dgram
     end
     if (tdiff_keep) begin
       comp_r[WORD_W-1:0] <= res_saturated;
-      tdiff_range_r      <= i_seq_res.flag[0];
+      tdiff_range_r      <= i_seq_res.flag[FLAG_RANGE];
     end
     if (wr_time) begin
       ref_ns_r[BYTE_W*lane+:BYTE_W] <= i_dg_wdata;
@@ -443,18 +474,18 @@ module odc_dgram
     req_rd_nxt   = 1'b0;
     req_wr_nxt   = 1'b0;
     req_kind_nxt = REQ_BYTE;
-    req_addr_nxt = i_dg_addr[11:2];
+    req_addr_nxt = i_dg_addr[ADDR_MSB:WORD_LSB];
     if (byte_access) begin
       req_rd_nxt = rd_snap_new;
       req_wr_nxt = wr_arm;
     end else if (delay_due) begin
       req_wr_nxt   = 1'b1;
       req_kind_nxt = REQ_DELAY;
-      req_addr_nxt = REG_DELAY[11:2];
+      req_addr_nxt = REG_DELAY[ADDR_MSB:WORD_LSB];
     end else if (offset_due) begin
       req_wr_nxt   = 1'b1;
       req_kind_nxt = REQ_OFFSET;
-      req_addr_nxt = REG_OFFSET_LO[11:2];
+      req_addr_nxt = REG_OFFSET_LO[ADDR_MSB:WORD_LSB];
     end
   end
 
@@ -546,6 +577,38 @@ module odc_dgram
 
   assign o_seq_req = tdiff_req_r;
 
+  // Speed record
+  // Every port-0 start of frame opens a frame, so the speed of the last one is
+  // also the speed of the open frame. A DELAY write in the clock of a start of
+  // frame takes the speed from before it.
+  if (GBE_EN) begin : g_speed
+    logic sof_speed_r;
+    logic delay_speed_r;
+    logic delay_speed_valid_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sof_speed_r         <= 1'b0;
+        delay_speed_r       <= 1'b0;
+        delay_speed_valid_r <= 1'b0;
+      end else begin
+        if (i_sof) begin
+          sof_speed_r <= i_sof_gbe;
+        end
+        if (delay_write) begin
+          delay_speed_r       <= sof_speed_r;
+          delay_speed_valid_r <= 1'b1;
+        end
+      end
+    end
+
+    assign speed_differs = delay_speed_valid_r && delay_speed_r != sof_speed_r;
+  end else begin : g_no_speed
+    logic unused_speed;
+    assign unused_speed  = ^{i_sof_gbe, delay_write};
+    assign speed_differs = 1'b0;
+  end
+
   // Owned registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -573,7 +636,7 @@ module odc_dgram
       end
 
       // Sticky status, set wins over clear
-      status_r <= (status_r & ~status_clear) | err_set;
+      status_r <= ((status_r & ~status_clear) | err_set) & ST_BUILT;
 
       // Ignored-write count saturates, a host write to it clears it first
       if (ignored_clear) begin
@@ -629,9 +692,10 @@ module odc_dgram
 `ifndef ODC_SPACING_ERRORS
   a_byte_after_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sof |-> !i_dg_valid [* SEQ_BUDGET]);
+  // A bad frame may end early, which sets BAD_FRAME alone
   a_end_after_sof :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sof |-> !i_dg_frame_end [* SEQ_BUDGET]);
+    i_sof |-> !(i_dg_frame_end && i_dg_frame_ok) [* SEQ_BUDGET]);
   a_sof_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dg_frame_end |-> !i_sof [* SEQ_BUDGET]);

@@ -154,10 +154,13 @@ module odc_top
   );
 
   // Time-datagram engine
-  odc_dgram u_dgram (
+  odc_dgram #(
+      .GBE_EN(GBE_EN)
+  ) u_dgram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sof         (i_sof_valid[0]),
+      .i_sof_gbe     (i_sof_gbe[0]),
       .i_dg_valid    (i_dg_valid),
       .i_dg_addr     (i_dg_addr),
       .i_dg_read     (i_dg_read),

@@ -3,22 +3,23 @@
 module fv_dgram
   import odc_pkg::*;
 (
-    input logic      i_clk,
-    input logic      i_rst_n,
-    input logic      i_sof,
-    input logic      i_dg_valid,
-    input logic [11:0] i_dg_addr,
-    input logic      i_dg_read,
-    input logic      i_dg_write,
-    input logic [7:0] i_dg_wdata,
-    input logic      i_dg_frame_end,
-    input logic      i_dg_frame_ok,
-    input ctrl_t     i_ctrl,
-    input logic      i_step,
-    input reg_req_t  i_reg_req,
-    input logic [63:0] i_dg_rdata,
-    input logic      i_seq_gnt,
-    input seq_res_t  i_seq_res
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_sof,
+    input logic            i_sof_gbe,
+    input logic            i_dg_valid,
+    input logic     [11:0] i_dg_addr,
+    input logic            i_dg_read,
+    input logic            i_dg_write,
+    input logic     [ 7:0] i_dg_wdata,
+    input logic            i_dg_frame_end,
+    input logic            i_dg_frame_ok,
+    input ctrl_t           i_ctrl,
+    input logic            i_step,
+    input reg_req_t        i_reg_req,
+    input logic     [63:0] i_dg_rdata,
+    input logic            i_seq_gnt,
+    input seq_res_t        i_seq_res
 );
 
   localparam int STAGES = DG_RD_LATENCY - 1;
@@ -36,33 +37,33 @@ module fv_dgram
     logic [2:0] lane;
   } slot_t;
 
-  logic [7:0] dg_rdata;
-  logic       dg_rvalid;
-  reg_rsp_t   reg_rsp;
-  reg_req_t   dg_req;
-  logic       seq_req;
-  seq_opnd_t  seq_opnd;
-  logic [31:0] delay;
-  logic [63:0] offset;
-  logic       tdiff_valid;
-  logic [31:0] tdiff;
-  logic       irq_tdiff;
-  logic       irq_err;
+  logic      [ 7:0] dg_rdata;
+  logic             dg_rvalid;
+  reg_rsp_t         reg_rsp;
+  reg_req_t         dg_req;
+  logic             seq_req;
+  seq_opnd_t        seq_opnd;
+  logic      [31:0] delay;
+  logic      [63:0] offset;
+  logic             tdiff_valid;
+  logic      [31:0] tdiff;
+  logic             irq_tdiff;
+  logic             irq_err;
 
-  logic       init_r = 1'b1;
-  logic       open_r;
-  logic       job_open_r;
-  logic       has_time_r;
-  logic       comp_known_r;
-  ts_t        comp_r;
-  slot_t      slot_in;
-  slot_t      slot_r    [STAGES];
-  logic       rvalid_r;
-  logic [7:0] expected_r;
-  logic [7:0] expected;
-  logic       frame_last;
-  logic       frame_comp;
-  logic       sof_no_time;
+  logic             init_r = 1'b1;
+  logic             open_r;
+  logic             job_open_r;
+  logic             has_time_r;
+  logic             comp_known_r;
+  ts_t              comp_r;
+  slot_t            slot_in;
+  slot_t            slot_r        [STAGES];
+  logic             rvalid_r;
+  logic      [ 7:0] expected_r;
+  logic      [ 7:0] expected;
+  logic             frame_last;
+  logic             frame_comp;
+  logic             sof_no_time;
 
   // Compare a pipeline stage of the engine with the harness's
   function automatic logic stage_matches(input logic [5:0] stage, input slot_t slot);
@@ -77,6 +78,7 @@ module fv_dgram
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sof         (i_sof),
+      .i_sof_gbe     (i_sof_gbe),
       .i_dg_valid    (i_dg_valid),
       .i_dg_addr     (i_dg_addr),
       .i_dg_read     (i_dg_read),
@@ -209,6 +211,65 @@ module fv_dgram
     else if (u_dut.tdiff_keep) clobbered_r <= 1'b1;
   end
 
+  // Speed of the last port-0 start of frame, which opened the frame, and the
+  // speed recorded by the last DELAY write
+  logic       last_speed_r;
+  logic       record_r;
+  logic       record_valid_r;
+  logic [7:0] ref_mask_r;
+  logic [7:0] ref_mask;
+  logic       delay_write;
+  logic       speed_drop;
+  logic       speed_drop_r;
+  logic       seq_req_r;
+  logic       status_speed_r;
+
+  assign delay_write = i_reg_req.wr && i_reg_req.addr[11:3] == REG_DELAY[11:3] &&
+                       |i_reg_req.wstrb[3:0];
+  assign ref_mask = ref_mask_r | (i_dg_valid && i_dg_write && open_r &&
+                                  i_dg_addr[11:3] == REG_SYSTIME_LO[11:3] ?
+                                  8'h01 << i_dg_addr[2:0] : 8'h00);
+  assign speed_drop = i_dg_frame_end && i_dg_frame_ok && open_r && !i_sof &&
+                      (ref_mask == 8'h0F || ref_mask == 8'hFF) && record_valid_r &&
+                      record_r != last_speed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_speed_r   <= 1'b0;
+      record_r       <= 1'b0;
+      record_valid_r <= 1'b0;
+      ref_mask_r     <= '0;
+      speed_drop_r   <= 1'b0;
+    end else begin
+      speed_drop_r <= speed_drop;
+      ref_mask_r   <= i_sof ? 8'h00 : ref_mask;
+      if (i_sof) last_speed_r <= i_sof_gbe;
+      if (delay_write) begin
+        record_r       <= last_speed_r;
+        record_valid_r <= 1'b1;
+      end
+    end
+    seq_req_r      <= seq_req;
+    status_speed_r <= u_dut.status_r[8];
+  end
+
+  // A speed drop sets SPEED, raises the error interrupt and requests no job, and
+  // SPEED is set by nothing else
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (u_dut.g_speed.sof_speed_r == last_speed_r);
+      assert (u_dut.g_speed.delay_speed_r == record_r);
+      assert (u_dut.g_speed.delay_speed_valid_r == record_valid_r);
+      assert (u_dut.ref_mask_r == ref_mask_r);
+      if (speed_drop_r) begin
+        assert (irq_err);
+        assert (!seq_req || seq_req_r);
+        if (i_reg_req.addr[11:3] == REG_DG_STATUS[11:3]) assert (reg_rsp.rdata[8]);
+      end
+      if (u_dut.status_r[8] && !status_speed_r) assert (speed_drop_r);
+    end
+  end
+
   // Each byte equals the compensated time, the path's group or zero
   always_comb begin
     if (!init_r && dg_rvalid) assert (dg_rdata == expected_r);
@@ -261,6 +322,9 @@ module fv_dgram
     if (!init_r) begin
       cover (dg_rvalid && rvalid_r && expected_r != 8'h00 && u_dut.comp_valid_r);
       cover (dg_rvalid && slot_r[STAGES-1].kind == KIND_PATH);
+`ifdef DATA
+      cover (speed_drop_r && !i_step);
+`endif
     end
   end
 

@@ -1,6 +1,8 @@
 // Time-datagram engine unit testbench
 
-module tb_dgram;
+module tb_dgram #(
+    parameter bit GBE_EN = 1'b1
+);
   import odc_pkg::*;
 
   localparam int WATCHDOG = 200_000;
@@ -11,37 +13,41 @@ module tb_dgram;
   always #1 i_clk = ~i_clk;
 
   // Unit ports
-  logic                          sof;
-  logic                          dg_valid;
-  logic      [             11:0] dg_addr;
-  logic                          dg_read;
-  logic                          dg_write;
-  logic      [              7:0] dg_wdata;
-  logic      [              7:0] dg_rdata;
-  logic                          dg_rvalid;
-  logic                          frame_end;
-  logic                          frame_ok;
-  ctrl_t                         ctrl;
-  logic                          step;
-  reg_req_t                      path_req;
-  reg_rsp_t                      unit_rsp;
-  reg_req_t                      dg_req;
-  logic      [             63:0] path_rdata;
-  logic                          seq_req;
-  logic                          seq_gnt;
-  seq_opnd_t                     seq_opnd;
-  seq_res_t                      seq_res;
-  logic      [             31:0] delay_out;
-  logic      [             63:0] offset_out;
-  logic                          tdiff_valid;
-  logic      [             31:0] tdiff;
-  logic                          irq_tdiff;
-  logic                          irq_err;
+  logic             sof;
+  logic             sof_gbe;
+  logic             dg_valid;
+  logic      [11:0] dg_addr;
+  logic             dg_read;
+  logic             dg_write;
+  logic      [ 7:0] dg_wdata;
+  logic      [ 7:0] dg_rdata;
+  logic             dg_rvalid;
+  logic             frame_end;
+  logic             frame_ok;
+  ctrl_t            ctrl;
+  logic             step;
+  reg_req_t         path_req;
+  reg_rsp_t         unit_rsp;
+  reg_req_t         dg_req;
+  logic      [63:0] path_rdata;
+  logic             seq_req;
+  logic             seq_gnt;
+  seq_opnd_t        seq_opnd;
+  seq_res_t         seq_res;
+  logic      [31:0] delay_out;
+  logic      [63:0] offset_out;
+  logic             tdiff_valid;
+  logic      [31:0] tdiff;
+  logic             irq_tdiff;
+  logic             irq_err;
 
-  odc_dgram dut (
+  odc_dgram #(
+      .GBE_EN(GBE_EN)
+  ) dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sof         (sof),
+      .i_sof_gbe     (sof_gbe),
       .i_dg_valid    (dg_valid),
       .i_dg_addr     (dg_addr),
       .i_dg_read     (dg_read),
@@ -155,8 +161,8 @@ module tb_dgram;
 
   // Behavioral sequencer: frame results after each start of frame, difference jobs after a
   // grant delay and a result latency that tests can set
-  seq_res_t        res_q             [$];
-  longint          due_q             [$];
+  seq_res_t        res_q                 [$];
+  longint          due_q                 [$];
   int              grant_state = 0;
   int              grant_wait = 0;
   int              tdiff_grant_delay = 0;
@@ -203,7 +209,7 @@ module tb_dgram;
             else begin
               seq_gnt <= 1'b1;
               grant_state = 1;
-              grant_wait = 0;
+              grant_wait  = 0;
             end
           end
         end
@@ -212,8 +218,7 @@ module tb_dgram;
           tdiff_jobs++;
           diff = seq_opnd.a - seq_opnd.b;
           if (seq_opnd.mode[0]) diff = {{32{diff[39]}}, diff[39:0]};
-          push_result(JOB_TDIFF, 0, 1'b1, diff, {1'b0, out_of_range(diff)},
-                      cycle + tdiff_latency);
+          push_result(JOB_TDIFF, 0, 1'b1, diff, {1'b0, out_of_range(diff)}, cycle + tdiff_latency);
           grant_state = 0;
         end
       endcase
@@ -268,6 +273,7 @@ module tb_dgram;
   int tdiff_valid_count = 0;
   int irq_tdiff_count = 0;
   int irq_err_count = 0;
+  longint last_irq_err_cycle = -1;
   logic [31:0] last_tdiff;
   longint last_end_cycle = -1000;
   always @(posedge i_clk) begin
@@ -282,6 +288,7 @@ module tb_dgram;
     end
     if (i_rst_n && irq_tdiff) irq_tdiff_count++;
     if (i_rst_n && irq_err) irq_err_count++;
+    if (i_rst_n && irq_err) last_irq_err_cycle <= cycle;
   end
 
   // Frame events, each in one clock
@@ -289,17 +296,19 @@ module tb_dgram;
     repeat (n) begin
       @(negedge i_clk);
       sof = 1'b0;
+      sof_gbe = 1'($urandom());
       dg_valid = 1'b0;
       frame_end = 1'b0;
       step = 1'b0;
     end
   endtask
 
-  task automatic start_frame(input int latency = 10);
+  task automatic start_frame(input int latency = 10, input bit speed = 1'b0);
     @(negedge i_clk);
     dg_valid = 1'b0;
     frame_end = 1'b0;
     sof = 1'b1;
+    sof_gbe = speed;
     frame_t0 = {$urandom(), $urandom(), 8'($urandom())};
     frame_comp = frame_t0 - {40'b0, delay_mirror};
     push_result(JOB_FRAME, 0, 1'b0, frame_t0, 2'b00, cycle + latency);
@@ -307,6 +316,7 @@ module tb_dgram;
     push_result(JOB_FRAME, 2, 1'b1, frame_t0 - 72'h1234, 2'b00, cycle + latency + 2);
     @(negedge i_clk);
     sof = 1'b0;
+    sof_gbe = 1'($urandom());
   endtask
 
   task automatic end_frame(input bit ok);
@@ -320,8 +330,8 @@ module tb_dgram;
 
   // Frame end with a byte slot in the same clock; returns the clock that samples both
   task automatic end_frame_with_byte(input bit ok, input logic [11:0] addr, input bit rd,
-                                     input bit wr, input logic [7:0] wdata,
-                                     input logic [7:0] want, output longint end_cycle);
+                                     input bit wr, input logic [7:0] wdata, input logic [7:0] want,
+                                     output longint end_cycle);
     @(negedge i_clk);
     sof = 1'b0;
     frame_end = 1'b1;
@@ -338,13 +348,14 @@ module tb_dgram;
     end
     @(negedge i_clk);
     frame_end = 1'b0;
-    dg_valid = 1'b0;
+    dg_valid  = 1'b0;
   endtask
 
   // Clock of the first logged access to ADDR's word at or after FROM, or -1
   function automatic longint access_at(input logic [11:0] addr, input longint from);
     for (int i = 0; i < access_log.size(); i++) begin
-      if (access_cycle[i] >= from && access_log[i].addr == addr[11:2]) return access_cycle[i] - from;
+      if (access_cycle[i] >= from && access_log[i].addr == addr[11:2])
+        return access_cycle[i] - from;
     end
     return -1;
   endfunction
@@ -384,6 +395,87 @@ module tb_dgram;
     return group[7:0];
   endfunction
 
+  // Count clocks in which a DELAY write on the path meets a port-0 start of frame
+  int delay_meets_sof = 0;
+  always @(posedge i_clk) begin
+    if (i_rst_n && sof && path_req.wr && path_req.addr[11:3] == REG_DELAY[11:3] &&
+        |path_req.wstrb[3:0]) begin
+      delay_meets_sof++;
+    end
+  end
+
+  // Frame end that returns the clock which samples it
+  task automatic end_frame_at(input bit ok, output longint end_cycle);
+    @(negedge i_clk);
+    dg_valid  = 1'b0;
+    frame_end = 1'b1;
+    frame_ok  = ok;
+    end_cycle = cycle;
+    @(negedge i_clk);
+    frame_end = 1'b0;
+  endtask
+
+  // Frame at SPEED with a whole eight-byte reference write, and a DELAY byte or a step when
+  // asked. DROP says that the difference must be dropped with SPEED, so the test states the
+  // outcome that the speed record calls for.
+  task automatic speed_frame(input bit speed, input bit drop, input string what,
+                             input bit with_delay = 1'b0, input bit with_step = 1'b0,
+                             input bit sof_done = 1'b0);
+    logic [63:0] written;
+    logic [63:0] previous;
+    logic [63:0] data;
+    logic [31:0] want;
+    bit range;
+    bit delivered;
+    int jobs;
+    int sent;
+    int errors;
+    longint end_cycle;
+
+    $display("  %s", what);
+    delivered = !drop && !with_step;
+    jobs = tdiff_jobs;
+    sent = tdiff_valid_count;
+    errors = irq_err_count;
+    host_read(REG_TIME_DIFF, previous);
+    if (!sof_done) start_frame(10, speed);
+    idle(45);
+    written = frame_comp[71:8] + 64'($urandom_range(1, 50000));
+    for (int i = 0; i < 8; i++)
+      byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
+    if (with_delay) byte_slot(REG_DELAY, 1'b0, 1'b1, delay_mirror[7:0], 8'h00);
+    if (with_step) begin
+      @(negedge i_clk);
+      step = 1'b1;
+    end
+    idle(45);
+    end_frame_at(1'b1, end_cycle);
+    idle(50);
+    want = expect_diff(frame_comp, written, 1'b0, range);
+    host_read(REG_TIME_DIFF, data);
+    check(data[63:32] == (delivered ? want : previous[63:32]), $sformatf(
+          "%s: TIME_DIFF %h, expected %h", what, data[63:32], delivered ? want : previous[63:32]));
+    check(tdiff_jobs == jobs + int'(delivered), $sformatf(
+          "%s: %0d difference jobs, expected %0d", what, tdiff_jobs - jobs, delivered));
+    check(
+        tdiff_valid_count == sent + int'(delivered), $sformatf(
+        "%s: %0d differences to the servo, expected %0d", what, tdiff_valid_count - sent, delivered
+        ));
+    host_read(REG_DG_STATUS, data);
+    check(data[8:0] == {drop, 2'b00, with_step, 5'b00000}, $sformatf(
+          "%s: DG_STATUS %h, expected SPEED %0d and STALE %0d", what, data[8:0], drop, with_step));
+    if (drop || with_step) begin
+      check(irq_err_count == errors + 1 && last_irq_err_cycle == end_cycle + 1, $sformatf(
+            "%s: error interrupt in clock %0d after the frame end, expected 1",
+            what,
+            last_irq_err_cycle - end_cycle
+            ));
+    end else begin
+      check(irq_err_count == errors, $sformatf("%s: no error interrupt", what));
+    end
+    host_write(REG_DG_STATUS, 64'h1FF, 8'h03);
+  endtask
+
   // Test sequence
   initial begin
     logic [63:0] data;
@@ -394,6 +486,7 @@ module tb_dgram;
     int count;
 
     sof = 1'b0;
+    sof_gbe = 1'b0;
     dg_valid = 1'b0;
     dg_addr = '0;
     dg_read = 1'b0;
@@ -594,10 +687,11 @@ module tb_dgram;
     host_req.wstrb = 8'h30;
     host_pending = 1;
     byte_slot(REG_TIME_DIFF, 1'b0, 1'b1, 8'h01, 8'h00);
-    check(clear_meets_byte == 1, $sformatf("host clear met the byte in %0d clocks", clear_meets_byte));
+    check(clear_meets_byte == 1, $sformatf("host clear met the byte in %0d clocks", clear_meets_byte
+          ));
     host_read(REG_DG_STATUS, data);
-    check(data[47:32] == 16'd1, $sformatf("clear in the clock of an ignored byte leaves 1, %0d",
-                                          data[47:32]));
+    check(data[47:32] == 16'd1, $sformatf(
+          "clear in the clock of an ignored byte leaves 1, %0d", data[47:32]));
     host_write(REG_DG_IGNORED, 64'h0, 8'h00);
     host_read(REG_DG_STATUS, data);
     check(data[47:32] == 16'd1, "a write with no strobe of DG_IGNORED leaves it");
@@ -697,8 +791,11 @@ module tb_dgram;
       want = expect_diff(frame_comp, written, four, range);
       host_read(REG_TIME_DIFF, data);
       check(data[63:32] == want, $sformatf(
-            "difference after a grant delay of %0d, %h expected %h", tdiff_grant_delay,
-            data[63:32], want));
+            "difference after a grant delay of %0d, %h expected %h",
+            tdiff_grant_delay,
+            data[63:32],
+            want
+            ));
       check(tdiff_valid_count == count + 1, "difference delivered once");
     end
 
@@ -709,8 +806,7 @@ module tb_dgram;
     tdiff_grant_delay = 45;
     start_frame();
     idle(45);
-    for (int i = 0; i < 8; i++)
-    byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, 8'h5A, 8'h00);
+    for (int i = 0; i < 8; i++) byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, 8'h5A, 8'h00);
     idle(45);
     end_frame(1'b1);
     idle(70);
@@ -736,7 +832,7 @@ module tb_dgram;
       logic [63:0] new_offset;
 
       // Commits alone, for the reference clocks
-      new_delay  = 32'h0000_2240;
+      new_delay = 32'h0000_2240;
       host_read(REG_OFFSET_LO, old_offset);
       new_offset = {old_offset[63:16], 8'h12, old_offset[7:0]};
       start_frame();
@@ -748,10 +844,12 @@ module tb_dgram;
       end_frame_with_byte(1'b1, REG_SYSTIME_FRAC, 1'b0, 1'b0, 8'h00, 8'h00, end_cycle);
       idle(45);
       check(access_at(REG_DELAY, end_cycle) == 1, $sformatf(
-            "DELAY commit alone competes at n + 1, seen at n + %0d", access_at(REG_DELAY, end_cycle)));
-      check(access_at(REG_OFFSET_LO, end_cycle) == 2, $sformatf(
-            "OFFSET commit after DELAY at n + 2, seen at n + %0d",
-            access_at(REG_OFFSET_LO, end_cycle)));
+            "DELAY commit alone competes at n + 1, seen at n + %0d", access_at(REG_DELAY, end_cycle)
+            ));
+      check(
+          access_at(REG_OFFSET_LO, end_cycle) == 2, $sformatf(
+          "OFFSET commit after DELAY at n + 2, seen at n + %0d", access_at(REG_OFFSET_LO, end_cycle)
+          ));
       delay_mirror = new_delay;
       host_read(REG_DELAY, data);
       check(data[31:0] == new_delay, $sformatf("DELAY %h expected %h", data[31:0], new_delay));
@@ -770,15 +868,20 @@ module tb_dgram;
       arm_log.delete();
       end_frame_with_byte(1'b1, REG_RX_ARM, 1'b0, 1'b1, 8'h05, 8'h00, end_cycle);
       idle(45);
-      check(access_at(REG_RX_ARM, end_cycle) == 1, $sformatf(
-            "arm byte with the frame end at n + 1, seen at n + %0d",
-            access_at(REG_RX_ARM, end_cycle)));
-      check(access_at(REG_DELAY, end_cycle) == 2, $sformatf(
-            "DELAY commit behind the byte at n + 2, seen at n + %0d",
-            access_at(REG_DELAY, end_cycle)));
+      check(
+          access_at(REG_RX_ARM, end_cycle) == 1, $sformatf(
+          "arm byte with the frame end at n + 1, seen at n + %0d", access_at(REG_RX_ARM, end_cycle)
+          ));
+      check(
+          access_at(REG_DELAY, end_cycle) == 2, $sformatf(
+          "DELAY commit behind the byte at n + 2, seen at n + %0d", access_at(REG_DELAY, end_cycle)
+          ));
       check(access_at(REG_OFFSET_LO, end_cycle) == 3, $sformatf(
             "OFFSET commit behind the byte at n + 3, seen at n + %0d",
-            access_at(REG_OFFSET_LO, end_cycle)));
+            access_at(
+                REG_OFFSET_LO, end_cycle
+            )
+            ));
       check(arm_log.size() == 1, "arm byte with the frame end forwarded");
       delay_mirror = new_delay;
       host_read(REG_DELAY, data);
@@ -798,7 +901,10 @@ module tb_dgram;
       check(access_at(12'h110, end_cycle) == 1, "group read with the frame end at n + 1");
       check(access_at(REG_OFFSET_LO, end_cycle) == 2, $sformatf(
             "OFFSET commit behind the read at n + 2, seen at n + %0d",
-            access_at(REG_OFFSET_LO, end_cycle)));
+            access_at(
+                REG_OFFSET_LO, end_cycle
+            )
+            ));
       host_read(REG_OFFSET_LO, data);
       check(data == new_offset, $sformatf("OFFSET %h expected %h", data, new_offset));
 
@@ -812,8 +918,8 @@ module tb_dgram;
       end_frame_with_byte(1'b1, REG_OFFSET_LO, 1'b0, 1'b1, new_offset[7:0], 8'h00, end_cycle);
       idle(45);
       host_read(REG_OFFSET_LO, data);
-      check(data == new_offset, $sformatf("OFFSET byte with the frame end, %h expected %h", data,
-                                          new_offset));
+      check(data == new_offset, $sformatf(
+            "OFFSET byte with the frame end, %h expected %h", data, new_offset));
       start_frame();
       idle(45);
       end_frame_with_byte(1'b1, REG_DELAY, 1'b0, 1'b1, new_delay[7:0], 8'h00, end_cycle);
@@ -821,8 +927,8 @@ module tb_dgram;
       check(access_at(REG_DELAY, end_cycle) == 1, "lone DELAY byte with the frame end commits");
       delay_mirror = new_delay;
       host_read(REG_DELAY, data);
-      check(data[31:0] == new_delay, $sformatf("DELAY byte with the frame end, %h expected %h",
-                                               data[31:0], new_delay));
+      check(data[31:0] == new_delay, $sformatf(
+            "DELAY byte with the frame end, %h expected %h", data[31:0], new_delay));
 
       // The last byte of a reference write comes with the frame end
       for (int four = 0; four < 2; four++) begin
@@ -833,21 +939,25 @@ module tb_dgram;
         for (int i = 0; i < (four ? 3 : 7); i++)
         byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, written[8*i+:8], 8'h00);
         end_frame_with_byte(1'b1, 12'(REG_SYSTIME_LO + (four ? 3 : 7)), 1'b1, 1'b1,
-                            written[8*(four?3:7)+:8], frame_comp[8*(four?3:7)+8+:8], end_cycle);
+                            written[8*(four?3 : 7)+:8], frame_comp[8*(four?3 : 7)+8+:8], end_cycle);
         if (four) written[63:32] = '0;
         idle(45);
         want = expect_diff(frame_comp, written, four, range);
         host_read(REG_TIME_DIFF, data);
         check(data[63:32] == want, $sformatf(
               "difference with the last byte at the frame end %h expected %h (four %0d)",
-              data[63:32], want, four));
-        check(tdiff_valid_count == count + 1, "difference with the last byte at the frame end sent");
+              data[63:32],
+              want,
+              four
+              ));
+        check(tdiff_valid_count == count + 1,
+              "difference with the last byte at the frame end sent");
       end
 
       // None of this is an error
       host_read(REG_DG_STATUS, data);
-      check(data[7:0] == 8'h00, $sformatf("no status bit for a byte with the frame end, %h",
-                                          data[7:0]));
+      check(data[7:0] == 8'h00, $sformatf(
+            "no status bit for a byte with the frame end, %h", data[7:0]));
     end
 
     // Reset in mid-frame, then a byte in the first clock after it
@@ -874,6 +984,72 @@ module tb_dgram;
     end_frame(1'b1);
     idle(20);
 
+    // A bad frame may end early, and only a good end is held to the spacing
+    $display("test: early bad frame end");
+    idle(30);
+    start_frame();
+    idle(10);
+    end_frame(1'b0);
+    idle(50);
+    host_read(REG_DG_STATUS, data);
+    check(data[8:0] == 9'h004, $sformatf("early bad end sets BAD_FRAME alone, %h", data[8:0]));
+    host_write(REG_DG_STATUS, 64'h1FF, 8'h03);
+
+    // Speed of DELAY against the speed of the frame, from the reset above on
+    $display("test: DELAY speed record (GBE_EN %0d)", GBE_EN);
+    speed_frame(1'b1, 1'b0, "no drop before the first DELAY write");
+    host_write(REG_DELAY, {32'h0, delay_mirror}, 8'h00);
+    host_write(REG_TIME_DIFF, {delay_mirror, 32'h0}, 8'hF0);
+    speed_frame(1'b0, 1'b0, "writes without a DELAY byte strobe record nothing");
+    host_write(REG_DELAY, {32'h0, delay_mirror}, 8'h01);
+    speed_frame(1'b1, GBE_EN, "1 Gb/s frame against DELAY written by the host at 100 Mb/s");
+    speed_frame(1'b0, 1'b0, "100 Mb/s frame against DELAY written by the host at 100 Mb/s");
+    speed_frame(1'b1, GBE_EN, "DELAY committed in a 1 Gb/s frame counts only after it", 1'b1);
+    speed_frame(1'b1, 1'b0, "1 Gb/s frame against DELAY committed at 1 Gb/s");
+    speed_frame(1'b0, GBE_EN, "100 Mb/s frame against DELAY committed at 1 Gb/s");
+
+    // A DELAY write in the clock of a 1 Gb/s start of frame takes the 100 Mb/s before it
+    @(negedge i_clk);
+    host_req = '0;
+    host_req.wr = 1'b1;
+    host_req.addr = REG_DELAY[11:2];
+    host_req.wdata = {32'h0, delay_mirror};
+    host_req.wstrb = 8'h0F;
+    host_pending = 1;
+    start_frame(10, 1'b1);
+    check(delay_meets_sof == 1, $sformatf(
+          "DELAY write met the start of frame in %0d clocks", delay_meets_sof));
+    speed_frame(1'b1, GBE_EN, "1 Gb/s frame opened in the clock of the DELAY write", 1'b0, 1'b0,
+                1'b1);
+    speed_frame(1'b0, 1'b0, "100 Mb/s frame against that DELAY write");
+    speed_frame(1'b1, GBE_EN, "speed drop with a step in the frame", 1'b0, 1'b1);
+
+    // Only a whole reference write at a good frame end is compared
+    $display("  partial reference write and bad end at the other speed");
+    start_frame(10, 1'b1);
+    idle(45);
+    byte_slot(REG_SYSTIME_LO, 1'b0, 1'b1, 8'h11, 8'h00);
+    idle(45);
+    end_frame(1'b1);
+    idle(50);
+    host_read(REG_DG_STATUS, data);
+    check(data[8:0] == 9'h010, $sformatf(
+          "partial write at the other speed sets PARTIAL alone, %h", data[8:0]));
+    host_write(REG_DG_STATUS, 64'h1FF, 8'h03);
+    count = tdiff_jobs;
+    start_frame(10, 1'b1);
+    idle(45);
+    for (int i = 0; i < 8; i++) byte_slot(12'(REG_SYSTIME_LO + i), 1'b0, 1'b1, 8'h33, 8'h00);
+    idle(45);
+    end_frame(1'b0);
+    idle(50);
+    host_read(REG_DG_STATUS, data);
+    check(data[8:0] == 9'h004, $sformatf(
+          "bad end at the other speed sets BAD_FRAME alone, %h", data[8:0]));
+    check(tdiff_jobs == count, "no difference from a bad end at the other speed");
+    host_write(REG_DG_STATUS, 64'h1FF, 8'h03);
+    idle(20);
+
 `ifdef ODC_SPACING_ERRORS
     // Spacing violations
     $display("test: byte-interface spacing");
@@ -893,7 +1069,7 @@ module tb_dgram;
     idle(10);
     end_frame(1'b1);
     host_read(REG_DG_STATUS, data);
-    check(data[1] == 1'b1, "early frame end sets SPACING");
+    check(data[2:1] == 2'b01, $sformatf("early good frame end sets SPACING, %h", data[8:0]));
     idle(50);
     host_write(REG_DG_STATUS, 64'hFF, 8'h0F);
     start_frame();
