@@ -8,7 +8,8 @@ module odc_regs
     parameter int NUM_LATCH = 2,
     parameter bit FINE_EN = 1'b1,
     parameter bit HOLDOVER_EN = 1'b1,
-    parameter bit LOOP_DIFF_EN = 1'b1
+    parameter bit LOOP_DIFF_EN = 1'b1,
+    parameter bit GBE_EN = 1'b1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -43,7 +44,8 @@ module odc_regs
   typedef struct packed {
     logic [7:0] magic;
     logic [7:0] version;
-    logic [3:0] spare_high;
+    logic [2:0] spare_high;
+    logic       gbe;
     logic       loop_diff;
     logic       holdover;
     logic       fine;
@@ -58,6 +60,7 @@ module odc_regs
       magic: ODC_ID_MAGIC,
       version: ODC_VERSION,
       spare_high: '0,
+      gbe: GBE_EN,
       loop_diff: LOOP_DIFF_EN,
       holdover: HOLDOVER_EN,
       fine: FINE_EN,

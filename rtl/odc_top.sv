@@ -78,7 +78,8 @@ module odc_top
       .NUM_LATCH   (NUM_LATCH),
       .FINE_EN     (FINE_EN),
       .HOLDOVER_EN (HOLDOVER_EN),
-      .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .LOOP_DIFF_EN(LOOP_DIFF_EN),
+      .GBE_EN      (GBE_EN)
   ) u_regs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
