@@ -49,6 +49,7 @@
 #define ODC_REG_FWD1             0x130u
 #define ODC_REG_FWD2             0x134u
 #define ODC_REG_FWD3             0x138u
+#define ODC_REG_FWD_SPEED        0x13Cu
 #define ODC_REG_SYNC_CTRL        0x200u
 #define ODC_REG_SYNC_CMD         0x204u
 #define ODC_REG_SYNC_STATUS      0x208u
@@ -94,12 +95,13 @@
 #define ODC_ID_FINE              0x00000200u
 #define ODC_ID_HOLDOVER          0x00000400u
 #define ODC_ID_LOOP_DIFF         0x00000800u
+#define ODC_ID_GBE               0x00001000u
 #define ODC_ID_VERSION_SHIFT     16u
 #define ODC_ID_VERSION_MASK      0x00FF0000u
 #define ODC_ID_MAGIC_SHIFT       24u
 #define ODC_ID_MAGIC_MASK        0xFF000000u
 #define ODC_ID_MAGIC             0xDCu
-#define ODC_ID_VERSION           0x10u
+#define ODC_ID_VERSION           0x11u
 
 /* CTRL */
 #define ODC_CTRL_SERVO_EN        0x00000001u
@@ -121,7 +123,8 @@
 #define ODC_IRQ_FREQ_ALARM       (1u << 12)
 #define ODC_IRQ_REF_LOST         (1u << 13)
 #define ODC_IRQ_STEP             (1u << 14)
-#define ODC_IRQ_ALL              0x00007FFFu
+#define ODC_IRQ_SPEED            (1u << 15)
+#define ODC_IRQ_ALL              0x0000FFFFu
 
 /* DG_STATUS */
 #define ODC_DG_NOT_READY         0x00000001u
@@ -132,6 +135,7 @@
 #define ODC_DG_STALE             0x00000020u
 #define ODC_DG_RANGE             0x00000040u
 #define ODC_DG_IGNORED_BIT       0x00000080u
+#define ODC_DG_SPEED             0x00000100u
 
 /* DG_IGNORED, a host write clears it */
 #define ODC_DG_IGNORED_MASK      0x0000FFFFu
@@ -145,12 +149,29 @@
 #define ODC_RX_INVALID           0x00000002u
 #define ODC_RX_OVERRUN           0x00000004u
 #define ODC_RX_ARM_LOST          0x00000008u
-#define ODC_RX_STICKY_MASK       0x0000000Fu
+#define ODC_RX_CODE_RANGE        0x00000010u
+#define ODC_RX_STICKY_MASK       0x0FE0001Fu
 #define ODC_RX_VALID_SHIFT       8u
 #define ODC_RX_VALID_MASK        0x00000F00u
 #define ODC_RX_VALID(port)       (1u << (8u + (port)))
 #define ODC_RX_LOOP_RANGE_MASK   0x0000E000u
 #define ODC_RX_LOOP_RANGE(port)  (1u << (12u + (port)))
+#define ODC_RX_SPEED_SHIFT       16u
+#define ODC_RX_SPEED_MASK        0x000F0000u
+#define ODC_RX_SPEED(port)       (1u << (16u + (port)))
+#define ODC_RX_TAG_MISMATCH_MASK 0x00E00000u
+#define ODC_RX_TAG_MISMATCH(port) (1u << (20u + (port)))
+#define ODC_RX_SPEED_CHANGED_SHIFT 24u
+#define ODC_RX_SPEED_CHANGED_MASK  0x0F000000u
+#define ODC_RX_SPEED_CHANGED(port) (1u << (24u + (port)))
+
+/*
+ * FWD_SPEED, the speed tag of FWDk for k = 1 to 3: the speed of port 0 and of
+ * port k that the constant was measured for, each 1 for 1 Gb/s
+ */
+#define ODC_FWD_SPEED_MASK       0x0000003Fu
+#define ODC_FWD_SPEED_PORT0(k)   (1u << (2u * (k) - 2u))
+#define ODC_FWD_SPEED_PORTK(k)   (1u << (2u * (k) - 1u))
 
 /* RX_FRAC, one 8-bit fraction per port */
 #define ODC_RX_FRAC_SHIFT(port)  (8u * (port))
