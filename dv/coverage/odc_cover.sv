@@ -11,7 +11,9 @@ module odc_cover
     input logic                 [             11:0] i_dg_addr,
     input logic                                     i_dg_read,
     input logic                                     i_dg_write,
-    input logic                 [              7:0] i_dg_err_set,
+    input logic                 [              8:0] i_dg_err_set,
+    input logic                                     i_dg_end_early,
+    input logic                                     i_dg_frame_ok,
     input logic                 [MAX_PORTS-1:1]     i_port_local,
     input logic                 [       TS_W-1:0]   i_port_value,
     input logic                 [     TS32_W-1:0]   i_port_t0,
@@ -192,6 +194,20 @@ module odc_cover
     ignored: coverpoint err_set[7] iff (active) {bins set = {1'b1};}
   endgroup
 
+  // Datagram engine with gigabit ports: a speed drop, and early frame ends of both kinds
+  covergroup cg_dg_gbe with function sample (
+      logic active,
+      logic speed_drop,
+      logic end_early,
+      logic frame_ok
+  );
+    option.per_instance = 0;
+    speed: coverpoint speed_drop iff (active) {bins dropped = {1'b1};}
+    early_end: coverpoint frame_ok iff (active && end_early) {
+      bins bad = {1'b0}; bins good = {1'b1};
+    }
+  endgroup
+
   // Corner cases of the frame
   covergroup cg_corner with function sample (
       logic active,
@@ -228,6 +244,7 @@ module odc_cover
   cg_monitor   monitor_points = new();
   cg_servo     servo_points = new();
   cg_dg_status dg_status_points = new();
+  cg_dg_gbe    dg_gbe_points = new();
   cg_corner    corner_points = new();
   cg_irq       irq_points = new();
 
@@ -239,7 +256,8 @@ module odc_cover
     monitor_points.sample(i_rst_n, i_monitor_state, long_return);
     servo_points.sample(i_rst_n, i_servo_commit && !i_servo_move, i_servo_windup_new,
                         i_servo_commit, i_servo_slewed, i_servo_integrate, i_servo_hold);
-    dg_status_points.sample(i_rst_n, i_dg_err_set);
+    dg_status_points.sample(i_rst_n, i_dg_err_set[7:0]);
+    dg_gbe_points.sample(i_rst_n, i_dg_err_set[8], i_dg_end_early, i_dg_frame_ok);
     corner_points.sample(i_rst_n, port_wrap, ref_read_write);
     irq_points.sample(i_rst_n, i_irq_event);
   end
@@ -257,6 +275,8 @@ bind odc_top odc_cover u_cover (
     .i_dg_read         (i_dg_read),
     .i_dg_write        (i_dg_write),
     .i_dg_err_set      (u_dgram.err_set),
+    .i_dg_end_early    (u_dgram.end_take && u_dgram.since_sof_r < u_dgram.SPACE_MIN),
+    .i_dg_frame_ok     (i_dg_frame_ok),
     .i_port_local      (u_port_latch.port_local),
     .i_port_value      (u_port_latch.res_value),
     .i_port_t0         (u_port_latch.meas_t0),
