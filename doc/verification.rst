@@ -112,7 +112,12 @@ drives the monitor and the servo directly. It releases reset with the servo
 enabled and reaches the two drops that the datagram engine keeps out of the
 block. The port latch test with spacing errors also covers a datagram arm lost
 in the clock of a start of frame, and a start of frame in the clock of the
-last frame result while a port capture waits. Several
+last frame result while a port capture waits. The datagram engine's testbench
+checks the speed record of ``DELAY`` written by the host and by a commit, a
+``DELAY`` write in the clock of a port-0 start of frame at the other speed, no
+drop before the first ``DELAY`` write, a speed drop together with a step, and
+early bad and good frame ends. It runs once more with ``GBE_EN`` = 0, where
+the same frames are never dropped. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
 does not fail the run.
@@ -143,7 +148,12 @@ exhaustive check of the SYNC placement rule.
    * - Datagram engine ``deadline``
      - Every read strobe gives ``o_dg_rvalid`` exactly four clocks later and
        in no other clock, with every input free (``a_read_latency``,
-       ``a_read_no_extra``)
+       ``a_read_no_extra``). A good frame end with a whole reference write,
+       whose speed differs from a valid ``DELAY`` speed record, sets SPEED,
+       raises ``o_irq_err`` in the next clock and requests no difference job,
+       and SPEED is set in no other case. The record is modelled in the
+       harness from the port-0 starts of frame and the ``DELAY`` writes on the
+       register path. The ``data`` task proves this too
      - Unbounded (k-induction at 4)
    * - Datagram engine ``data``
      - Each read byte is the frame's compensated time (zero before it is
@@ -152,8 +162,8 @@ exhaustive check of the SYNC placement rule.
        least two clocks after a grant (``a_time_byte``)
      - Unbounded (k-induction at 6)
    * - Datagram engine ``cover``
-     - A time byte from a known compensated time and a byte from the path are
-       reachable
+     - A time byte from a known compensated time, a byte from the path and a
+       speed drop without a step are reachable
      - Cover, 12
    * - Sequencer ``prove``
      - For every source, with requests in any clock and one open job each:
