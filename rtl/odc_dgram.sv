@@ -223,7 +223,6 @@ module odc_dgram
   logic      [ADDR_MSB:GROUP_LSB] group;
   logic                           reg_wr;
   logic      [          ST_W-1:0] status_clear;
-  logic      [          ST_W-1:0] status_strobe;
   logic                           ignored_clear;
 
   // Read pipeline input and shared-path requests
@@ -332,13 +331,14 @@ module odc_dgram
   assign reg_wr = i_reg_req.wr;
 
   always_comb begin
-    for (int b = 0; b < ST_W; b++) begin
-      status_strobe[b] = i_reg_req.wstrb[b/BYTE_W];
+    status_clear = '0;
+    if (reg_wr && group == GROUP_STATUS) begin
+      for (int b = 0; b < ST_W; b++) begin
+        status_clear[b] = i_reg_req.wdata[b] && i_reg_req.wstrb[b/BYTE_W];
+      end
     end
   end
 
-  assign status_clear = reg_wr && group == GROUP_STATUS ? i_reg_req.wdata[ST_W-1:0] & status_strobe
-                        : '0;
   assign delay_write = reg_wr && group == GROUP_DELAY && |i_reg_req.wstrb[WORD_BYTES-1:0];
 
   assign ignored_clear = reg_wr && group == GROUP_STATUS && |i_reg_req.wstrb[NS_BYTES-1:WORD_BYTES];
