@@ -3,7 +3,11 @@
 # Clock, 533.33 MHz
 set clock_period 1875
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Keep 50 ps for setup and take 20 ps for hold. Jitter does not enter a hold
+# check, which launches and captures on the same edge, and skew is taken from
+# the propagated clock after clock-tree synthesis.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Data inputs and outputs, with separate minimum and maximum delays
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
