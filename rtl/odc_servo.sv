@@ -62,8 +62,10 @@ module odc_servo
   wide_t                     neg_clamp_wide;
   wide_t                     slew_wide;
   wide_t                     trim_wide;
-  wide_t                     clamped;
-  logic                      outside;
+  logic                      integral_outside;
+  wide_t                     integral_clamped;
+  logic                      operand_outside;
+  wide_t                     operand_clamped;
   logic                      clamped_high;
   logic                      clamped_low;
   logic                      hold;
@@ -131,21 +133,18 @@ module odc_servo
   assign shift_count = (stage_r[2] && !flush) ? gain_p_r : i_servo_cmd.operand.gains.gain_i;
   assign shifted = shift_sat(i_servo_cmd.tdiff, shift_count);
 
-  // Clamp the stage input symmetrically, for the integrator and the output
-  always_comb begin
-    wide_t value;
-    value        = stage_r[3] ? integral_r : operand_r;
-    outside      = beyond(value, clamp_wide);
-    clamped_high = outside && !value[WIDE_W-1];
-    clamped_low  = outside && value[WIDE_W-1];
-    if (clamped_high) begin
-      clamped = clamp_wide;
-    end else if (clamped_low) begin
-      clamped = neg_clamp_wide;
-    end else begin
-      clamped = value;
-    end
-  end
+  // Clamp the integrator and the output symmetrically
+  // Each register has a comparator of its own. A shared one needs the stage
+  // flag to select its input in front of the carry chain, which missed the
+  // clock at the slow corner.
+  assign integral_outside = beyond(integral_r, clamp_wide);
+  assign integral_clamped = !integral_outside ? integral_r
+      : (integral_r[WIDE_W-1] ? neg_clamp_wide : clamp_wide);
+
+  assign operand_outside = beyond(operand_r, clamp_wide);
+  assign clamped_high = operand_outside && !operand_r[WIDE_W-1];
+  assign clamped_low = operand_outside && operand_r[WIDE_W-1];
+  assign operand_clamped = clamped_high ? clamp_wide : (clamped_low ? neg_clamp_wide : operand_r);
 
   // Hold the integrator where it would push a clamped output further out
   assign hold = ((windup_base_r == WIND_HIGH) && operand_r[WIDE_W-1])
@@ -165,13 +164,13 @@ module odc_servo
       end
       integral_nxt = integral_r - (hold ? '0 : operand_r);
     end else if (stage_r[3]) begin
-      integral_nxt = clamped;
+      integral_nxt = integral_clamped;
     end else if (stage_r[4]) begin
       if (!i_servo_cmd.move) begin
         operand_nxt = integral_r - operand_r;
       end
     end else if (stage_r[5]) begin
-      operand_nxt = clamped;
+      operand_nxt = operand_clamped;
       if (clamped_high) begin
         windup_new_nxt = WIND_HIGH;
       end else if (clamped_low) begin
