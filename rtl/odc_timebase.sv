@@ -14,86 +14,99 @@ module odc_timebase
 );
 
   localparam int WORD_W = 32;
+  localparam int BYTE_W = 8;
+  localparam int TIME_BYTES = NS_W / BYTE_W;
+  localparam int CARRY_W = 2;
+  localparam int SUM_W = WORD_W + CARRY_W;
   localparam logic [WORD_W-1:0] ONE_NS = 1;
 
+  // Register groups of 8 bytes and the address bits that tell them apart
+  localparam int GROUP_W = 9;
+  localparam logic [GROUP_W-1:0] GRP_LOAD = REG_LOAD_LO[11:3];
+  localparam logic [GROUP_W-1:0] GRP_STEP = REG_STEP_LO[11:3];
+  localparam logic [GROUP_W-1:0] GRP_OFFSET = REG_OFFSET_LO[11:3];
+  localparam logic [GROUP_W-1:0] GRP_TRIM = REG_TRIM[11:3];
+  localparam int OFFSET_BIT = 5;
+  localparam int STEP_BIT = 3;
+
   // Register decode
-  logic                     load_group;
-  logic                     step_group;
-  logic                     offset_group;
-  logic                     trim_word;
-  logic                     host_commit;
-  logic                     host_load;
-  logic                     host_step;
-  logic                     offset_write;
-  logic        [  NS_W-1:0] write_value;
-  logic        [       7:0] offset_strobe;
-  logic        [  NS_W-1:0] offset_old;
-  logic        [  NS_W-1:0] subtrahend;
+  logic                         load_group;
+  logic                         step_group;
+  logic                         offset_group;
+  logic                         trim_word;
+  logic                         host_commit;
+  logic                         host_load;
+  logic                         host_step;
+  logic                         offset_write;
+  logic        [      NS_W-1:0] write_value;
+  logic        [TIME_BYTES-1:0] offset_strobe;
+  logic        [      NS_W-1:0] offset_old;
+  logic        [      NS_W-1:0] subtrahend;
 
   // Staged addend
-  logic        [WORD_W-1:0] addend_lo;
-  logic        [       1:0] addend_lo_carry;
-  logic        [WORD_W-1:0] addend_hi;
-  logic                     request;
-  logic                     stage_request_r;
-  logic                     stage_zero;
-  logic                     stage_valid;
-  logic                     stage_load_r;
-  logic        [  NS_W-1:0] stage_addend_r;
-  logic        [       1:0] stage_carry_r;
+  logic        [    WORD_W-1:0] addend_lo;
+  logic        [   CARRY_W-1:0] addend_lo_carry;
+  logic        [    WORD_W-1:0] addend_hi;
+  logic                         request;
+  logic                         stage_request_r;
+  logic                         stage_zero;
+  logic                         stage_valid;
+  logic                         stage_load_r;
+  logic        [      NS_W-1:0] stage_addend_r;
+  logic        [   CARRY_W-1:0] stage_carry_r;
 
   // Landing candidates
-  logic        [WORD_W-1:0] cand_base;
-  logic        [WORD_W-1:0] cand_sum;
-  logic        [WORD_W-1:0] cand_sum_inc;
-  logic        [       1:0] cand_carry_inc;
-  logic                     cand_carry;
-  logic                     land_r;
-  logic                     land_load_r;
-  logic        [WORD_W-1:0] land_hi_nxt;
-  logic        [WORD_W-1:0] land_hi_r;
-  logic        [WORD_W-1:0] addend_lo_nxt;
-  logic        [WORD_W-1:0] addend_lo_r;
+  logic        [    WORD_W-1:0] cand_base;
+  logic        [    WORD_W-1:0] cand_sum;
+  logic        [    WORD_W-1:0] cand_sum_inc;
+  logic        [   CARRY_W-1:0] cand_carry_inc;
+  logic                         cand_carry;
+  logic                         land_r;
+  logic                         land_load_r;
+  logic        [    WORD_W-1:0] land_hi_nxt;
+  logic        [    WORD_W-1:0] land_hi_r;
+  logic        [    WORD_W-1:0] addend_lo_nxt;
+  logic        [    WORD_W-1:0] addend_lo_r;
 
   // Time registers
-  logic        [FRAC_W-1:0] frac_r;
-  logic        [WORD_W-1:0] ns_lo_r;
-  logic        [WORD_W-1:0] ns_hi_r;
-  logic        [WORD_W-1:0] ns_hi_inc_r;
-  logic        [FRAC_W-1:0] inc_frac_r;
-  logic signed [TRIM_W-1:0] applied_trim;
+  logic        [    FRAC_W-1:0] frac_r;
+  logic        [    WORD_W-1:0] ns_lo_r;
+  logic        [    WORD_W-1:0] ns_hi_r;
+  logic        [    WORD_W-1:0] ns_hi_inc_r;
+  logic        [    FRAC_W-1:0] inc_frac_r;
+  logic signed [    TRIM_W-1:0] applied_trim;
 
   // Tick datapath
-  logic                     frac_carry;
-  logic        [FRAC_W-1:0] frac_sum;
-  logic                     lo_carry_base;
-  logic        [WORD_W-1:0] lo_sum_base;
-  logic                     lo_carry_inc;
-  logic        [WORD_W-1:0] lo_sum_inc;
-  logic                     lo_carry;
-  logic        [WORD_W-1:0] hi_base;
-  logic        [WORD_W-1:0] hi_base_inc;
-  logic        [WORD_W-1:0] hi_base_inc2;
-  logic        [FRAC_W-1:0] frac_nxt;
-  logic        [WORD_W-1:0] ns_lo_nxt;
-  logic        [WORD_W-1:0] ns_hi_nxt;
-  logic        [WORD_W-1:0] ns_hi_inc_nxt;
-  logic                     step_r;
+  logic                         frac_carry;
+  logic        [    FRAC_W-1:0] frac_sum;
+  logic                         lo_carry_base;
+  logic        [    WORD_W-1:0] lo_sum_base;
+  logic                         lo_carry_inc;
+  logic        [    WORD_W-1:0] lo_sum_inc;
+  logic                         lo_carry;
+  logic        [    WORD_W-1:0] hi_base;
+  logic        [    WORD_W-1:0] hi_base_inc;
+  logic        [    WORD_W-1:0] hi_base_inc2;
+  logic        [    FRAC_W-1:0] frac_nxt;
+  logic        [    WORD_W-1:0] ns_lo_nxt;
+  logic        [    WORD_W-1:0] ns_hi_nxt;
+  logic        [    WORD_W-1:0] ns_hi_inc_nxt;
+  logic                         step_r;
 
   // Decode register groups
-  assign load_group = (i_reg_req.addr[11:3] == REG_LOAD_LO[11:3]);
-  assign step_group = (i_reg_req.addr[11:3] == REG_STEP_LO[11:3]);
-  assign offset_group = (i_reg_req.addr[11:3] == REG_OFFSET_LO[11:3]);
+  assign load_group = (i_reg_req.addr[11:3] == GRP_LOAD);
+  assign step_group = (i_reg_req.addr[11:3] == GRP_STEP);
+  assign offset_group = (i_reg_req.addr[11:3] == GRP_OFFSET);
   assign trim_word = (i_reg_req.addr == REG_TRIM[11:2]);
 
   // Answer register reads
   assign o_reg_rsp.hit = load_group | step_group | trim_word;
-  assign o_reg_rsp.rdata = (i_reg_req.addr[11:3] == REG_TRIM[11:3]) ? {{WORD_W{1'b0}}, applied_trim} : '0;
+  assign o_reg_rsp.rdata = (i_reg_req.addr[11:3] == GRP_TRIM) ? {{WORD_W{1'b0}}, applied_trim} : '0;
 
   // Commit on a write that carries the high word
   // The register path delivers unwritten bytes as zero, so the write data is
   // taken as it comes and no strobe sits in front of the addend adders.
-  assign host_commit = i_reg_req.wr & (|i_reg_req.wstrb[7:4]);
+  assign host_commit = i_reg_req.wr & (|i_reg_req.wstrb[TIME_BYTES-1:TIME_BYTES/2]);
   assign host_load = host_commit & load_group;
   assign host_step = host_commit & step_group;
   assign write_value = i_reg_req.wdata;
@@ -109,17 +122,19 @@ module odc_timebase
   // STEP and 1 for LOAD, so that S is the loaded value. Single address bits
   // tell the three groups apart, which keeps the full decode out of the carry
   // chain. The low word can carry 2 into the upper word.
-  assign offset_strobe = i_reg_req.wstrb & {8{i_reg_req.addr[5] == REG_OFFSET_LO[5]}};
+  assign offset_strobe = i_reg_req.wstrb
+      & {TIME_BYTES{i_reg_req.addr[OFFSET_BIT] == REG_OFFSET_LO[OFFSET_BIT]}};
   always_comb begin
-    for (int b = 0; b < NS_W / 8; b++) begin
-      offset_old[8*b+:8] = offset_strobe[b] ? i_offset[8*b+:8] : 8'h00;
+    for (int b = 0; b < TIME_BYTES; b++) begin
+      offset_old[BYTE_W*b+:BYTE_W] = offset_strobe[b] ? i_offset[BYTE_W*b+:BYTE_W] : '0;
     end
   end
 
   assign subtrahend = offset_old | {{(NS_W - 1) {1'b0}},
-      i_reg_req.addr[5] != REG_OFFSET_LO[5] && i_reg_req.addr[3] != REG_STEP_LO[3]};
-  assign {addend_lo_carry, addend_lo} = {2'b00, write_value[WORD_W-1:0]}
-      + {2'b00, ~subtrahend[WORD_W-1:0]} + 34'd2;
+      i_reg_req.addr[OFFSET_BIT] != REG_OFFSET_LO[OFFSET_BIT]
+      && i_reg_req.addr[STEP_BIT] != REG_STEP_LO[STEP_BIT]};
+  assign {addend_lo_carry, addend_lo} = {{CARRY_W{1'b0}}, write_value[WORD_W-1:0]}
+      + {{CARRY_W{1'b0}}, ~subtrahend[WORD_W-1:0]} + SUM_W'(2);
   assign addend_hi = write_value[NS_W-1:WORD_W] + ~subtrahend[NS_W-1:WORD_W];
 
   // Stage the addend
@@ -141,8 +156,8 @@ module odc_timebase
   // Drop steps of zero, which leave S at 1 ns, while a load always lands
   always_comb begin
     case (stage_carry_r)
-      2'd0: stage_zero = stage_addend_r[NS_W-1:WORD_W] == '0;
-      2'd1: stage_zero = stage_addend_r[NS_W-1:WORD_W] == '1;
+      CARRY_W'(0): stage_zero = stage_addend_r[NS_W-1:WORD_W] == '0;
+      CARRY_W'(1): stage_zero = stage_addend_r[NS_W-1:WORD_W] == '1;
       default: stage_zero = stage_addend_r[NS_W-1:WORD_W] == ~ONE_NS;
     endcase
     stage_zero = stage_zero && stage_addend_r[WORD_W-1:0] == ONE_NS;
@@ -153,12 +168,12 @@ module odc_timebase
   // Pick the upper word candidates of this tick
   assign hi_base = land_r ? land_hi_r : ns_hi_r;
   assign hi_base_inc = land_r ? land_hi_r + ONE_NS : ns_hi_inc_r;
-  assign hi_base_inc2 = land_r ? land_hi_r + 32'd2 : ns_hi_inc_r + ONE_NS;
+  assign hi_base_inc2 = land_r ? land_hi_r + WORD_W'(2) : ns_hi_inc_r + ONE_NS;
 
   // Fraction carry picks the nanosecond sum
   assign {frac_carry, frac_sum} = {1'b0, frac_r} + {1'b0, inc_frac_r};
   assign {lo_carry_base, lo_sum_base} = {1'b0, ns_lo_r} + {1'b0, addend_lo_r};
-  assign {lo_carry_inc, lo_sum_inc} = {1'b0, ns_lo_r} + {1'b0, addend_lo_r} + 33'd1;
+  assign {lo_carry_inc, lo_sum_inc} = {1'b0, ns_lo_r} + {1'b0, addend_lo_r} + (WORD_W + 1)'(1);
   assign lo_carry = ~land_load_r & (frac_carry ? lo_carry_inc : lo_carry_base);
 
   // Low word carry picks the upper word
@@ -171,9 +186,9 @@ module odc_timebase
   // addend's carry enters here, a load starts from zero, and the carry of this
   // tick moves the candidate up by one.
   assign cand_base = stage_load_r ? '0 : hi_base;
-  assign cand_carry_inc = stage_carry_r + 2'd1;
-  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + {30'b0, stage_carry_r};
-  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W] + {30'b0, cand_carry_inc};
+  assign cand_carry_inc = stage_carry_r + CARRY_W'(1);
+  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + WORD_W'(stage_carry_r);
+  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W] + WORD_W'(cand_carry_inc);
   assign cand_carry = lo_carry & ~stage_load_r;
 
   assign land_hi_nxt = cand_carry ? cand_sum_inc : cand_sum;
@@ -234,10 +249,12 @@ module odc_timebase
   assign o_step = step_r;
 
 `ifndef SYNTHESIS
-  // The subtrahend picks its group by address bits 5 and 3 alone
+  // The subtrahend picks its group by two address bits alone
   initial begin
-    assert (REG_OFFSET_LO[5] != REG_LOAD_LO[5] && REG_LOAD_LO[5] == REG_STEP_LO[5]
-            && REG_LOAD_LO[11:4] == REG_STEP_LO[11:4] && REG_LOAD_LO[3] != REG_STEP_LO[3]);
+    assert (REG_OFFSET_LO[OFFSET_BIT] != REG_LOAD_LO[OFFSET_BIT]
+            && REG_LOAD_LO[OFFSET_BIT] == REG_STEP_LO[OFFSET_BIT]
+            && REG_LOAD_LO[11:STEP_BIT+1] == REG_STEP_LO[11:STEP_BIT+1]
+            && REG_LOAD_LO[STEP_BIT] != REG_STEP_LO[STEP_BIT]);
   end
 
   logic [NS_W+FRAC_W-1:0] time_now;
