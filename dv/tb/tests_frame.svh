@@ -999,11 +999,15 @@ task automatic frame_spacing();
   frame_finish();
 endtask
 
-// Switch off the assertions that check the byte-interface spacing of the input
+// Switch off the assertions that check the byte-interface spacing of the input.
+// A netlist has neither the assertions nor the inner names, so the gate-level
+// file list defines ODC_GATE_LEVEL to leave out every such call.
 task automatic frame_spacing_asserts_off();
+`ifndef ODC_GATE_LEVEL
   $assertoff(0, dut.u_dgram.a_byte_after_sof);
   $assertoff(0, dut.u_dgram.a_end_after_sof);
   $assertoff(0, dut.u_dgram.a_sof_after_end);
+`endif
 endtask
 
 // A datagram that reads and writes system time, on a normal and a reference node
@@ -1169,6 +1173,61 @@ task automatic frame_arm();
   end
   frame_finish();
   chk.check(fmodel.measurements_done >= 10, "every measurement completed in the model");
+endtask
+
+// Main path on one node: an inserted time read, a reference write and a
+// measurement of ports 0 and 1, short enough for the gate-level netlists
+task automatic frame_main_path();
+  odc_fpu fpu;
+  longint unsigned at;
+  longint unsigned done;
+  int arm_clock;
+  int rounds;
+  frame_setup();
+  fpu = new(42, 1'b0);
+  frame_write_delay(32'h0000_2A40);
+  frame_write_fwd(1, 32'd1077);
+  arm_clock = fpu.byte_clock(34);
+  rounds = 4;
+  at = tb_if.cycle + 60;
+
+  for (int f = 0; f < rounds; f++) begin
+    odc_datagram_t dgs[$];
+    logic [3:0] code;
+    ts_t comp;
+    logic [63:0] written;
+    int len;
+
+    // Read the time, write a reference close to it and arm the ports
+    code = 4'($urandom);
+    comp = frame_predict_comp(at, code);
+    written = comp[71:8] + 64'd300 - 64'(250 * f);
+    len = (f % 2 == 0) ? 8 : 4;
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO, 8, 8));
+    dgs.push_back(frame_dg_write(REG_SYSTIME_LO, written, len, 20));
+    dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 34));
+
+    // Return port 1 before the arm byte in even rounds and after it in odd ones
+    frame_return(1, at, (f % 2 == 0) ? 530 + f : arm_clock + 200 + f, 4'($urandom));
+    done = frame_send(at, code, dgs, 44, 1'b1, fpu);
+    chk.note($sformatf("round %0d: %0d-byte reference write 0x%016h", f, len, written));
+    clk_rst.before_edge(done + 60);
+    frame_check_dg("main path");
+
+    // Close the measurement with the next frame, which reads the time again
+    at = tb_if.cycle + 60;
+    dgs.delete();
+    dgs.push_back(frame_dg_read(REG_SYSTIME_LO + 12'd2, 4, 4));
+    done = frame_send(at, 4'($urandom), dgs, 20, 1'b1, fpu);
+    clk_rst.before_edge(at + 60);
+    frame_check_rx("main path");
+    clk_rst.before_edge(done + 60);
+    at = tb_if.cycle + 60;
+  end
+  frame_finish();
+  chk.check_eq("read bytes checked against the model", frame_reads_checked, 12 * rounds);
+  chk.check_eq("differences applied in the model", fmodel.diffs_applied, rounds);
+  chk.check_eq("measurements completed in the model", fmodel.measurements_done, rounds);
 endtask
 
 // Loop differences at and beyond the signed 32-bit range
@@ -2159,7 +2218,9 @@ task automatic frame_errors();
   // job opens a frame without a compensated time, which the latches ignore.
   // The receive latches assert the start-of-frame spacing, so that
   // assertion is off until both cases have passed.
+`ifndef ODC_GATE_LEVEL
   $assertoff(0, dut.u_port_latch.a_sof0_spacing);
+`endif
   begin
     odc_datagram_t dgs[$];
     ts_t comp;
@@ -2199,7 +2260,9 @@ task automatic frame_errors();
     frame_clear_dg_status();
     at = tb_if.cycle + 60;
   end
+`ifndef ODC_GATE_LEVEL
   $asserton(0, dut.u_port_latch.a_sof0_spacing);
+`endif
 
   // Switch the spacing assertions off again, because Verilator applies
   // $asserton to every assertion whatever scope it is given
@@ -2674,6 +2737,7 @@ task automatic run_frame_test(string name, output bit found);
     "frame_end_meets_sof": frame_end_meets_sof();
     "frame_wrap32": frame_wrap32();
     "frame_arm": frame_arm();
+    "frame_main_path": frame_main_path();
     "frame_step_mid": frame_step_mid();
     "frame_random": frame_random();
     "frame_master": frame_master();
