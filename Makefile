@@ -50,7 +50,7 @@ synth-%:
 
 # Layout, equivalence and gate-level simulation of both builds (release only, not in CI)
 PNR_DIR = $(BUILD_DIR)/pnr
-GLS_TESTS = host_reset_values host_random_dg
+GLS_TESTS = host_reset_values host_random_dg frame_main_path
 
 .NOTPARALLEL: pnr gls
 pnr: pnr-default pnr-minimal gls

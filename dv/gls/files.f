@@ -1,3 +1,4 @@
++define+ODC_GATE_LEVEL
 rtl/odc_pkg.sv
 +incdir+dv/model
 +incdir+dv/tb

@@ -105,8 +105,11 @@ module tb_gls;
   end
 
   `include "tests_host.svh"
+  `include "tests_frame.svh"
+  // Read for its LATCH helpers, which one frame test calls
+  `include "tests_latch.svh"
 
-  // Run the host test named by +TEST
+  // Run the host or frame test named by +TEST
   initial begin
     string test_name;
     bit    found;
@@ -126,8 +129,10 @@ module tb_gls;
         "tb_gls: gate-level test %s from unknown state, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d",
         test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
 
+    found = 1'b0;
     run_host_test(test_name, found);
-    if (!found) $fatal(1, "unknown host test %s", test_name);
+    if (!found) run_frame_test(test_name, found);
+    if (!found) $fatal(1, "unknown test %s", test_name);
 
     clk_rst.clocks(4);
     if (apb.timeouts != 0) chk.check(1'b0, $sformatf("%0d APB accesses timed out", apb.timeouts));
