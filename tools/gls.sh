@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Otley-DC gate-level simulation of a synthesized netlist
 #
-# Words: build name, netlist, output folder, then the host tests to run. The netlist starts from unknown values
+# Words: build name, netlist, output folder, then the tests to run. The netlist starts from unknown values
 # with the platform's cell models and no timing, and a test passes when the simulator exits 0 and
 # the log ends with "N passed, 0 failed", N > 0.
 set -uo pipefail
