@@ -51,7 +51,8 @@ edges:
        rules on purpose (NOT_READY, OVERRUN, ARM_LOST), a byte with the frame
        end, delivery of a difference in clock F + 43 with steps on either side
        of the frame end and of the delivery clock, a datagram arm before an
-       aborting start of frame
+       aborting start of frame, and a short main-path test that also runs on
+       the netlists
    * - ``sync_*``
      - SYNC0 and SYNC1 edge times and fine codes in every mode, activation,
        refusals, a start rewritten during activation or already past, update
@@ -454,17 +455,48 @@ unit testbench assigns its random trim with a blocking assignment.
 Gate level and layout
 ---------------------
 
-``dv/gls/tb_gls.sv`` runs the host tests of the top-level testbench on a
-synthesized netlist, with the build's parameters for the expected values.
-Every register starts unknown, and from the second clock of reset to the end
-of the test the testbench checks in every clock that ``o_pready``,
-``o_pslverr``, ``o_irq``, ``o_sync0``, ``o_sync1``, both fine codes and
-``o_dg_rvalid`` are known. ``make gls`` runs ``host_reset_values`` and
-``host_random_dg`` on both builds with the cell models of the ASAP7 platform
-and no timing. ``make pnr`` lays out both builds whole, checks routing, router
-DRC, gaps in the constraints and setup and hold slack at both corners, proves
-each routed netlist equal to its RTL and runs the gate-level tests. These runs
-are outside CI.
+``dv/gls/tb_gls.sv`` runs tests of the top-level testbench on a synthesized
+netlist, with the build's parameters for the expected values. Every register
+starts unknown, and from the second clock of reset to the end of the test the
+testbench checks in every clock that ``o_pready``, ``o_pslverr``, ``o_irq``,
+``o_sync0``, ``o_sync1``, both fine codes and ``o_dg_rvalid`` are known.
+``make gls`` runs the tests below on both builds with the cell models of the
+ASAP7 platform and no timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks on the netlist
+   * - ``host_reset_values``
+     - Every register at its reset value, and the unmapped words
+   * - ``host_random_dg``
+     - Random host traffic with datagram accesses, against the model
+   * - ``frame_main_path``
+     - Four frames, each with an 8-byte system-time read whose inserted bytes
+       are compared one by one with the model, a 4- or 8-byte reference write
+       and a datagram arm, with port 1 returning before or after the arm byte.
+       The datagram-engine registers and frame interrupt bits are compared
+       after each frame. The next frame closes the measurement and reads the
+       time again, and every receive-time register (``RX_ARM`` to ``LOOP3``)
+       is then compared. The test fails unless all 48 read bytes were
+       predicted and checked, four differences applied and four measurements
+       completed.
+
+On the minimal build port 1 is not built, so its start of frame is ignored and
+``RX1`` and ``LOOP1`` read zero, as the model expects.
+
+A test that runs on a netlist must not name anything inside ``odc_top``. The
+gate-level file list defines ``ODC_GATE_LEVEL``, which leaves out the
+``$assertoff`` and ``$asserton`` calls of ``frame_spacing`` and
+``frame_errors``, because a netlist contains neither the assertions nor their
+scopes. The same test source runs on the RTL, where the macro is not defined.
+The other frame tests are not run on the netlists.
+
+``make pnr`` lays out both builds whole, checks routing, router DRC, gaps in
+the constraints and setup and hold slack at both corners, proves each routed
+netlist equal to its RTL and runs the gate-level tests. These runs are outside
+CI.
 
 Mutants
 -------

@@ -97,7 +97,7 @@ interface and the outcome wherever two requests meet. The design review table is
 | `make mutants` | Every row of the mutant table `dv/mutants/mutants.tsv`, killed by its tests or proved equivalent |
 | `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI) |
 | `make pnr` | Synthesis, layout with the stock OpenROAD flow at the slow and fast corners and its checks for both builds, equivalence of both routed netlists, and the gate-level runs (not in CI) |
-| `make gls` | Gate-level host tests on both synthesized netlists, from unknown register values (not in CI) |
+| `make gls` | Gate-level host tests and a frame test on both synthesized netlists, from unknown register values (not in CI) |
 
 The test command is `make ci`, and `.ci/run` calls it. The tools and their versions are listed in
 `tools/README.rst`.
@@ -212,8 +212,8 @@ is the specification's.
   the clock with 0 ps to spare. The layout repairs it (+171.4 ps at WC, `make pnr`).
 - The layout adds 5,444 hold buffers in the default build and 3,356 in the minimal build (`make pnr`),
   because the 50 ps clock uncertainty applies to hold checks at the fast corner too.
-- The gate-level runs use functional cell models without timing and two host tests (`make gls`). The frame
-  tests refer to internal names of the RTL and cannot run on a netlist.
+- The gate-level runs use functional cell models without timing, two host tests and one frame test
+  (`make gls`). The other frame tests are not run on the netlists.
 - `make coverage` builds the testbench without assertions, because Verilator 5.052 evaluates `$stable` inside
   a generate loop against another instance. The assertions run in every simulation of `make test`. The
   sequencer and SYNC unit testbenches do not run in Verilator (`doc/verification.rst`, section Coverage) and
