@@ -237,6 +237,7 @@ module odc_cover
     freq_alarm: coverpoint irq_event[IRQ_FREQ_ALARM] iff (active) {bins raised = {1'b1};}
     ref_lost: coverpoint irq_event[IRQ_REF_LOST] iff (active) {bins raised = {1'b1};}
     step: coverpoint irq_event[IRQ_STEP] iff (active) {bins raised = {1'b1};}
+    speed: coverpoint irq_event[IRQ_SPEED] iff (active) {bins raised = {1'b1};}
   endgroup
 
   cg_sync      sync_points = new();
