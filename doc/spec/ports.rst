@@ -165,6 +165,9 @@ capture:
   sticky bit TAG_MISMATCH of port k is set in the clock in which VALID bit k
   is set.
 
+With ``LOOP_DIFF_EN`` = 0 no loop difference is formed, no tag is compared and
+TAG_MISMATCH is never set.
+
 When port 0 is slower than port k, the frame-processing unit must store part
 of the frame before it can forward it at the higher rate. The forwarding time
 then depends on the frame length, and a constant measured with one frame length
