@@ -81,6 +81,27 @@ typedef struct {
   int signed       err_before;
 } odc_sync_change_t;
 
+// Value of SYNC0_NEXT or SYNC1_NEXT from a clock on
+typedef enum int {
+  NEXT_START,
+  NEXT_TARGET0,
+  NEXT_BASE,
+  NEXT_TARGET1
+} odc_sync_next_kind_e;
+
+typedef struct {
+  longint unsigned     from_edge;
+  logic [63:0]         value;
+  odc_sync_next_kind_e kind;
+} odc_sync_next_t;
+
+// One SYNC job on the sequencer
+typedef struct {
+  int              output_index;
+  longint unsigned request;
+  longint unsigned grant;
+} odc_sync_job_t;
+
 // Transaction-level SYNC generator
 class odc_sync_model;
 
@@ -113,6 +134,14 @@ class odc_sync_model;
   bit               late1_open;
   bit               checked_late[2];
   longint unsigned  update_edge;
+  longint unsigned  update_last_edge;
+
+  // Clocks in which a late SYNC0 target may stop the output, which the ports
+  // do not show, and the UPDATE writes that fall in them
+  longint unsigned  late_from;
+  longint unsigned  late_to;
+  longint unsigned  late_updates[$];
+  bit               pending_open;
 
   // A step during the activation check sets START_LATE or LATE0, and a start
   // near the guard may be found late or not; the test reads which
@@ -148,7 +177,20 @@ class odc_sync_model;
   bit               sync1_pending;
   logic [63:0]      sync1_pending_target;
   longint unsigned  last_hit[2];
+  longint unsigned  last_rise_hit[2];
   logic [63:0]      next_reg[2];
+
+  // SYNC0_NEXT and SYNC1_NEXT by clock, and the SYNC jobs on the sequencer
+  odc_sync_next_t   next_log[2][$];
+  bit               next_exact;
+  string            next_inexact_why;
+  int               last_granted;
+  longint unsigned  seq_free;
+  longint unsigned  last_request;
+  longint unsigned  activation_edge;
+  longint unsigned  activation_grant1;
+  longint unsigned  base_shown[$];
+  odc_sync_job_t    jobs[$];
 
   // Expected changes, the level after those already taken, and the edge processed so far
   odc_sync_change_t changes[2][$];
@@ -195,6 +237,19 @@ class odc_sync_model;
     update_pending = 1'b0;
     late1_open = 1'b0;
     update_edge = 0;
+    update_last_edge = 0;
+    late_from = 0;
+    late_to = 0;
+    late_updates.delete();
+    pending_open = 1'b0;
+    next_exact = 1'b1;
+    next_inexact_why = "";
+    last_granted = -1;
+    seq_free = 0;
+    last_request = 0;
+    activation_edge = 0;
+    activation_grant1 = 0;
+    base_shown.delete();
     act_check_end = 0;
     start_or_late0 = 1'b0;
     start_free = 1'b0;
@@ -207,6 +262,8 @@ class odc_sync_model;
     sync1_pending = 1'b0;
     for (int n = 0; n < 2; n++) begin
       last_hit[n] = 0;
+      last_rise_hit[n] = 0;
+      next_log[n].delete();
       late[n] = 1'b0;
       overrun[n] = 1'b0;
       rise_events[n] = 0;
@@ -365,12 +422,108 @@ class odc_sync_model;
     end
   endfunction
 
+  // Sequencer
+
+  // Grant a SYNC job of five operations, with the sequencer busy only with SYNC jobs
+  protected function longint unsigned grant_job(int n, longint unsigned request);
+    odc_sync_job_t job;
+    if (request < last_request) mark_inexact("SYNC jobs requested out of order");
+    job.output_index = n;
+    job.request = request;
+    job.grant = (request > seq_free) ? request : seq_free;
+    jobs.push_back(job);
+    seq_free = job.grant + 5;
+    last_granted = n;
+    last_request = request;
+    return job.grant;
+  endfunction
+
+  // A stop in clock c raises no request from the next clock on
+  protected function void drop_jobs_after(longint unsigned c);
+    while (jobs.size() != 0 && jobs[$].request > c) begin
+      if (jobs[$].request <= c + 1) mark_inexact("request in the clock after a stop");
+      void'(jobs.pop_back());
+    end
+    seq_free = jobs.size() != 0 ? jobs[$].grant + 5 : 0;
+    last_granted = jobs.size() != 0 ? jobs[$].output_index : -1;
+    last_request = jobs.size() != 0 ? jobs[$].request : 0;
+    if (jobs.size() > 64) jobs = jobs[jobs.size()-8:$];
+  endfunction
+
+  // SYNC0_NEXT and SYNC1_NEXT
+
+  function void mark_inexact(string why);
+    if (next_exact) next_inexact_why = why;
+    next_exact = 1'b0;
+  endfunction
+
+  protected function void next_push(int n, longint unsigned from_edge, logic [63:0] value,
+                                    odc_sync_next_kind_e kind);
+    odc_sync_next_t item;
+    item.from_edge = from_edge;
+    item.value = value;
+    item.kind = kind;
+    next_log[n].push_back(item);
+    if (next_log[n].size() > 64) void'(next_log[n].pop_front());
+  endfunction
+
+  // A stopped output keeps the value from before a computation still running
+  protected function void next_cut(int n, longint unsigned c);
+    while (next_log[n].size() != 0 && next_log[n][$].from_edge > c) begin
+      if (next_log[n][$].from_edge <= c + 1) mark_inexact("register change in the clock of a stop");
+      void'(next_log[n].pop_back());
+    end
+  endfunction
+
+  // Value of SYNC0_NEXT (n = 0) or SYNC1_NEXT in clock edge_num
+  function logic [63:0] next_at(int n, longint unsigned edge_num);
+    logic [63:0]     value;
+    longint unsigned best;
+    value = '0;
+    best = 0;
+    for (int i = 0; i < next_log[n].size(); i++) begin
+      if (next_log[n][i].from_edge <= edge_num && next_log[n][i].from_edge >= best) begin
+        best = next_log[n][i].from_edge;
+        value = next_log[n][i].value;
+      end
+    end
+    return value;
+  endfunction
+
+  // Targets beyond the window are checked again at times the model does not follow
+  protected function void note_window(logic [63:0] target, longint unsigned edge_num);
+    logic        [95:0] now;
+    logic signed [63:0] ahead;
+    now = timeline.at(edge_num);
+    ahead = $signed(target - now[95:32]);
+    if (ahead >= 64'sd262144) mark_inexact("target beyond the window");
+  endfunction
+
   // SYNC1 takes the next base once its previous target has fired
   protected function void sync1_offer(longint unsigned from_edge);
     logic [63:0] target;
+    logic [63:0]     base;
+    longint unsigned shown;
+    longint unsigned load;
+    longint unsigned grant;
     if (!running[1] || sync1_bases.size() == 0 || sync1_pending || phase[1] == WAIT_RISE) return;
-    target = sync1_bases.pop_front() + {32'h0, shift_active};
+    base = sync1_bases.pop_front();
+    shown = base_shown.pop_front();
+    target = base + {32'h0, shift_active};
     next_reg[1] = target;
+
+    // Load the base, then the computed target
+    if (activation_edge != 0) begin
+      load = activation_edge;
+      grant = activation_grant1;
+    end else begin
+      load = shown + 3;
+      if (last_rise_hit[1] + 1 > load) load = last_rise_hit[1] + 1;
+      grant = grant_job(1, load + 2);
+    end
+    next_push(1, load + 1, base, activation_edge != 0 ? NEXT_START : NEXT_BASE);
+    next_push(1, grant + 4, target, NEXT_TARGET1);
+    note_window(target, load);
     if (phase[1] == IDLE) begin
       rise_target[1] = target;
       rise_width[1] = width_active;
@@ -398,15 +551,20 @@ class odc_sync_model;
   endfunction
 
   // Number a new SYNC0 target and hand it to SYNC1 as a base
-  protected function void sync0_new_target(logic [63:0] target, longint unsigned from_edge);
+  protected function void sync0_new_target(logic [63:0] target, longint unsigned from_edge,
+                                           longint unsigned shown);
     next_target[0] = target;
     next_width0 = width_active;
     next_reg[0] = target;
+    next_push(0, shown, target, activation_edge != 0 ? NEXT_START : NEXT_TARGET0);
+    note_window(target, from_edge);
     if (running[1] && div_active != 0 && (number0 % div_active) == 0) begin
       // A base still waiting is replaced by the newer one
       if (!(mode_active == MODE_SINGLE && number0 != 0)) begin
         sync1_bases.delete();
+        base_shown.delete();
         sync1_bases.push_back(target);
+        base_shown.push_back(shown);
       end
     end
     sync1_offer(from_edge);
@@ -420,13 +578,13 @@ class odc_sync_model;
     armed_from[0] = from_edge;
   endfunction
 
-  // A stop of SYNC0 also drops a pending update, which has no target to wait for
+  // A pending update stays pending after SYNC0 stops, until the next write with ACT0
   protected function void stop_output(int n);
     running[n] = 1'b0;
     phase[n] = IDLE;
-    if (n == 0) update_pending = 1'b0;
     if (n == 1) begin
       sync1_bases.delete();
+      base_shown.delete();
       sync1_pending = 1'b0;
     end
   endfunction
@@ -439,6 +597,7 @@ class odc_sync_model;
     if (phase[n] == WAIT_RISE) begin
       logic [17:0] width_used;
       bit          overran;
+      last_rise_hit[n] = hit;
       width_used = rise_width[n];
       overran = (mode_active == MODE_ACK) && level_in_clock(n, hit);
       if (overran) begin
@@ -453,8 +612,10 @@ class odc_sync_model;
       end
 
       // Update at the SYNC0 target
+      // An UPDATE in the clock of the hit stays pending for the next target
       if (n == 0 && update_pending && update_edge < hit) begin
-        update_pending = 1'b0;
+        update_pending = (update_last_edge == hit);
+        update_edge = hit;
         // The pulses at this target keep the active width and shift, so the
         // new cycle must leave room for them too
         if (config_ok(mode_active, cycle_shadow, width_shadow, shift_shadow, div_shadow,
@@ -486,7 +647,7 @@ class odc_sync_model;
       if (n == 0 && mode_active != MODE_SINGLE) begin
         if (mode_active == MODE_CYCLIC && cycle_active < 32'(width_used) + 32'd256)
           note_ambiguous("update to a cycle shorter than the pulse that keeps the old width");
-        sync0_new_target(rise_target[0] + {32'h0, cycle_active}, hit + 1);
+        sync0_new_target(rise_target[0] + {32'h0, cycle_active}, hit + 1, grant_job(0, hit + 2) + 4);
       end
       if (mode_active == MODE_ACK) begin
         if (n == 0) sync0_arm(hit + 1);
@@ -604,6 +765,7 @@ class odc_sync_model;
     logic [31:0] care;
     care = ~32'h0;
     if (late1_open) care[11] = 1'b0;
+    if (pending_open || (late_to != 0 && done_edge < late_to)) care[2] = 1'b0;
     if (start_or_late0) begin
       care[8]  = 1'b0;
       care[10] = 1'b0;
@@ -617,8 +779,32 @@ class odc_sync_model;
     if (!seen_late) return;
     start_late = 1'b1;
     err_events++;
+    late_stop(act_check_end - SEQ_BUDGET, act_check_end + 1);
     stop_output(0);
     stop_output(1);
+  endfunction
+
+  // A late SYNC0 target clears the pending update in a clock of [first, last]
+  protected function void late_stop(longint unsigned first, longint unsigned last);
+    update_pending = 1'b0;
+    late_from = first;
+    late_to = last;
+    late_updates.delete();
+    pending_open = 1'b0;
+    mark_inexact("late target");
+  endfunction
+
+  // The late check ended in clock edge_num, as the block shows; an UPDATE in
+  // that clock stays pending
+  function bit resolve_late(longint unsigned edge_num);
+    bit in_window;
+    in_window = late_to != 0 && edge_num >= late_from && edge_num <= late_to;
+    update_pending = 1'b0;
+    foreach (late_updates[i]) if (late_updates[i] == edge_num) update_pending = 1'b1;
+    late_updates.delete();
+    pending_open = 1'b0;
+    late_to = 0;
+    return in_window;
   endfunction
 
   function logic [31:0] status_value();
@@ -630,6 +816,8 @@ class odc_sync_model;
   protected function void deactivate(int n, longint unsigned edge_num);
     void'(drop_from(n, edge_num));
     if (level[n]) push_change(n, 1'b0, edge_num, 4'd0, 1'b1);
+    next_cut(n, edge_num);
+    if (n == 0 || !running[0]) drop_jobs_after(edge_num);
     stop_output(n);
   endfunction
 
@@ -640,15 +828,22 @@ class odc_sync_model;
     act1 = value[1] && sync1_en;
     mode_stored = value[3:2];
     if (!act0) begin
-      if (running[0]) deactivate(0, edge_num);
+      if (running[0]) begin
+        deactivate(0, edge_num);
+        update_pending = 1'b0;
+      end
       if (running[1]) deactivate(1, edge_num);
-      update_pending = 1'b0;
       return;
     end
     if (!act1 && running[1]) deactivate(1, edge_num);
 
     // Ignore ACT1 while SYNC0 runs, because SYNC1 starts only with SYNC0
     if (!running[0]) begin
+      longint unsigned grant0;
+      update_pending = 1'b0;
+      late_updates.delete();
+      pending_open = 1'b0;
+      late_to = 0;
       if (!config_ok(value[3:2], cycle_shadow, width_shadow, shift_shadow, div_shadow, act1)) begin
         cfg_err = 1'b1;
         err_events++;
@@ -661,8 +856,8 @@ class odc_sync_model;
       div_active = div_shadow;
       number0 = 0;
       sync1_bases.delete();
+      base_shown.delete();
       sync1_pending = 1'b0;
-      update_pending = 1'b0;
       // SYNC1 still running from a single-shot activation is not started
       // again: it keeps its errors, finishes a pulse in progress and drops a
       // target that has not risen yet
@@ -672,6 +867,7 @@ class odc_sync_model;
         err_fall[n] = 0;
       end
 
+      if (running[1]) mark_inexact("activation while SYNC1 runs");
       running[0] = 1'b1;
       if (!running[1] || phase[1] != WAIT_FALL) phase[1] = IDLE;
       running[1] = act1;
@@ -679,22 +875,43 @@ class odc_sync_model;
       act_check_end = edge_num + 2 + SEQ_BUDGET;
       start_or_late0 = 1'b0;
       start_free = 1'b0;
+
+      // Both first checks request two clocks after the write, SYNC1 first
+      // when SYNC0 was granted last
+      if (seq_free > edge_num + 2) mark_inexact("activation while a SYNC job runs");
+      if (act1 && last_granted == 0) begin
+        activation_grant1 = grant_job(1, edge_num + 2);
+        grant0 = grant_job(0, edge_num + 2);
+      end else begin
+        grant0 = grant_job(0, edge_num + 2);
+        if (act1) activation_grant1 = grant_job(1, edge_num + 2);
+      end
       if (is_late(0, start_shadow, edge_num, edge_num + 2 + SEQ_BUDGET, "activation")) begin
         start_late = 1'b1;
         err_events++;
+        next_push(0, edge_num + 1, start_shadow, NEXT_START);
+        if (act1) next_push(1, edge_num + 1, start_shadow, NEXT_START);
+        late_stop(grant0 + 6, edge_num + 1 + SEQ_BUDGET);
         stop_output(0);
         stop_output(1);
         return;
       end
-      sync0_new_target(start_shadow, edge_num + 1);
+      activation_edge = edge_num;
+      sync0_new_target(start_shadow, edge_num + 1, edge_num + 1);
+      activation_edge = 0;
       sync0_arm(edge_num + 1);
     end
   endfunction
 
   protected function void command(logic [31:0] value, longint unsigned edge_num);
     if (value[0] && running[0]) begin
+      if (!update_pending) update_edge = edge_num;
       update_pending = 1'b1;
-      update_edge = edge_num;
+      update_last_edge = edge_num;
+    end else if (value[0] && late_to != 0 && edge_num <= late_to) begin
+      // SYNC0 runs until its late check ends, in a clock the ports do not show
+      late_updates.push_back(edge_num);
+      pending_open = 1'b1;
     end
     for (int n = 0; n < 2; n++) begin
       if (!value[1+n] || (n == 1 && !sync1_en)) continue;
@@ -753,7 +970,9 @@ class odc_sync_model;
       end
     end
     // Each late target sets its own bit, and a late SYNC0 target stops SYNC1 too
+    if (running[0] || running[1]) mark_inexact("step");
     if (checked_late[0]) begin
+      late_stop(edge_num + 1, edge_num + 8 + SEQ_BUDGET);
       stop_output(0);
       stop_output(1);
     end

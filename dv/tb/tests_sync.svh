@@ -1661,6 +1661,371 @@ task automatic sync_ack_stop_at(longint unsigned path_edge);
   chk.check_eq("deactivation on the path at the planned edge", apb.last.done_edge - 1, path_edge);
 endtask
 
+// SYNC_STATUS read on the path in the clock that ends at edge path_edge,
+// against the model
+task automatic sync_status_at(longint unsigned path_edge, string what, output logic [31:0] data);
+  logic err;
+  clk_rst.before_edge(path_edge - 1);
+  apb.read(REG_SYNC_STATUS, data, err);
+  chk.check_eq({what, ": read on the planned path clock"}, apb.last.done_edge - 1, path_edge);
+  sync_model.advance(path_edge - 1);
+  chk.check_eq({what, ": SYNC_STATUS"}, data & sync_model.status_care(),
+               sync_model.status_value() & sync_model.status_care());
+endtask
+
+// 64-bit SYNC0_NEXT (n = 0) or SYNC1_NEXT with the low word on the path in
+// the clock that ends at edge path_edge
+task automatic sync_next_at(int n, longint unsigned path_edge, string what);
+  logic [63:0] data;
+  logic        err;
+  logic [11:0] addr;
+  addr = n == 0 ? REG_SYNC0_NEXT_LO : REG_SYNC1_NEXT_LO;
+  clk_rst.before_edge(path_edge - 1);
+  apb.read64(addr, data, err);
+  chk.check(err === 1'b0, {what, ": read accepted"});
+  sync_model.advance(path_edge);
+  chk.check_eq($sformatf("%s: SYNC%0d_NEXT in clock %0d", what, n, path_edge), data,
+               (n == 1 && !SYNC1_EN) ? 64'h0 : sync_model.next_at(n, path_edge));
+endtask
+
+// UPDATE on the path around the clocks of a single-shot pulse: before the
+// rise hit it clears there, from the rise hit to the fall hit it stays set
+// after SYNC0 stops, and after the fall hit it is ignored. Then the bit is
+// read every free clock until a write with ACT0 clears it.
+task automatic sync_pending_single();
+  longint unsigned rise_hit;
+  longint unsigned fall_hit;
+  longint unsigned write_edge;
+  logic [63:0]     start;
+  logic [31:0]     data;
+  int              offsets[$];
+  offsets = '{-1, 0, 1, 200, -1, 0, 1};
+  foreach (offsets[i]) begin
+    bit at_fall;
+    longint unsigned path;
+    at_fall = i >= 3;
+    sync_clear_status();
+    start = sync_start_ahead(3000, 3100);
+    sync_configure(start, 0, 1000, 0, 1);
+    sync_activate(SYNC_SINGLE, 1'b0);
+    sync_model.advance(tb_if.cycle);
+    rise_hit = sync_model.next_hit(0);
+    path = at_fall ? 0 : rise_hit + longint'(offsets[i]);
+    if (at_fall) begin
+      sync_wait_until(start + 300);
+      sync_model.advance(tb_if.cycle);
+      fall_hit = sync_model.next_hit(0);
+      path = fall_hit + longint'(offsets[i]);
+    end
+    chk.note($sformatf("single-shot: UPDATE on the path at the %s hit %s%0d", at_fall ? "fall" : "rise",
+                       offsets[i] < 0 ? "-" : "+", offsets[i] < 0 ? -offsets[i] : offsets[i]));
+    sync_ack_at(path, 32'h1);
+
+    // Read the bit in every third clock up to 300 clocks after the fall
+    sync_model.advance(tb_if.cycle);
+    if (!at_fall) fall_hit = sync_model.next_hit(0);
+    if (at_fall || offsets[i] > 100) fall_hit = fall_hit == 0 ? tb_if.cycle : fall_hit;
+    while (tb_if.cycle + 3 < fall_hit + 300) begin
+      sync_status_at(tb_if.cycle + 3, "single-shot pending bit", data);
+    end
+    chk.check(data[0] === 1'b0, "single-shot: SYNC0 stopped");
+
+    // Clear with a write with ACT0: every other round a refused one
+    if (i % 2 == 0) begin
+      sync_write(REG_SYNC0_WIDTH, 4);
+      sync_activate(SYNC_SINGLE, 1'b0);
+      write_edge = apb.last.done_edge - 1;
+      sync_status_at(write_edge + 3, "after a refused ACT0 write", data);
+      chk.check_eq("CFG_ERR of the refused ACT0 write", data[9], 1'b1);
+      sync_write(REG_SYNC0_WIDTH, 1000);
+    end else begin
+      sync_write_start(sync_start_ahead(2000, 2100));
+      sync_activate(SYNC_SINGLE, 1'b0);
+      write_edge = apb.last.done_edge - 1;
+      sync_status_at(write_edge + 3, "after an accepted ACT0 write", data);
+    end
+    chk.check_eq("pending bit after the ACT0 write", data[2], 1'b0);
+    sync_wait_ns(6000);
+    sync_compare("single-shot pending");
+    sync_stop();
+  end
+endtask
+
+// An activation with a start in the past stops SYNC0 when its check ends in
+// clock L. The test first finds L from ACT0, then writes UPDATE in each clock
+// around it: one in L itself stays pending after the stop.
+task automatic sync_pending_late();
+  longint unsigned activation;
+  longint unsigned stop_edge;
+  logic [31:0]     data;
+  logic            err;
+  stop_edge = 0;
+  for (int d = 3; d <= 16; d++) begin
+    sync_clear_status();
+    sync_configure(sync_now() - 64'd5000, 2000, 500, 0, 1);
+    clk_rst.clocks(8);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    activation = apb.last.done_edge - 1;
+    clk_rst.before_edge(activation + longint'(d) - 1);
+    apb.read(REG_SYNC_CTRL, data, err);
+    chk.check_eq("SYNC_CTRL read on the planned path clock", apb.last.done_edge - 1,
+                 activation + longint'(d));
+    if (data[0] === 1'b1) stop_edge = longint'(d);
+    chk.note($sformatf("start in the past: ACT0 reads %b in clock a+%0d", data[0], d));
+    clk_rst.clocks(SEQ_BUDGET + 4);
+  end
+  chk.check(stop_edge != 0, "ACT0 reads one after the activating write");
+  chk.note($sformatf("the late check ends in clock a+%0d", stop_edge));
+
+  for (int d = 3; d <= int'(stop_edge) + 2; d++) begin
+    longint unsigned path;
+    sync_clear_status();
+    sync_write_start(sync_now() - 64'd5000);
+    clk_rst.clocks(8);
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    activation = apb.last.done_edge - 1;
+    chk.note($sformatf("UPDATE on the path in clock a+%0d", d));
+    sync_ack_at(activation + longint'(d), 32'h1);
+    chk.check(sync_model.resolve_late(activation + stop_edge),
+              $sformatf("late check ends in clock a+%0d, inside the allowed clocks", stop_edge));
+
+    // Read from the clock after the stop, because the model stops SYNC0 at the write
+    if (tb_if.cycle + 3 <= activation + stop_edge) clk_rst.before_edge(activation + stop_edge - 1);
+    for (int k = 0; k < 20; k++) sync_status_at(tb_if.cycle + 3, "pending bit after a late start", data);
+    chk.check_eq("START_LATE", data[8], 1'b1);
+    chk.check_eq($sformatf("pending bit after UPDATE in clock a+%0d, late check in a+%0d", d, stop_edge),
+                 data[2], d == int'(stop_edge));
+    sync_write_start(sync_start_ahead(2000, 2100));
+    sync_activate(SYNC_CYCLIC, 1'b0);
+    sync_status_at(apb.last.done_edge + 2, "after the ACT0 write", data);
+    chk.check_eq("pending bit cleared by the ACT0 write", data[2], 1'b0);
+    sync_stop();
+    sync_compare("late start");
+  end
+endtask
+
+// A write with ACT0 clear while SYNC0 is off keeps the pending bit
+task automatic sync_pending_write_off();
+  logic [63:0] start;
+  logic [31:0] data;
+  sync_clear_status();
+  start = sync_start_ahead(3000, 3100);
+  sync_configure(start, 0, 1000, 0, 1);
+  sync_activate(SYNC_SINGLE, 1'b0);
+  sync_wait_until(start + 200);
+  sync_write(REG_SYNC_CMD, 32'h1);
+  sync_wait_until(start + 2000);
+  sync_stop();
+  sync_status_at(apb.last.done_edge + 2, "ACT0 clear while SYNC0 is off", data);
+  chk.check_eq("pending bit after a write with ACT0 clear while off", data[2], 1'b1);
+  sync_write_start(sync_start_ahead(2000, 2100));
+  sync_activate(SYNC_SINGLE, 1'b0);
+  sync_status_at(apb.last.done_edge + 2, "after the ACT0 write", data);
+  sync_wait_ns(4000);
+  sync_compare("write with ACT0 clear while off");
+endtask
+
+// Pending update: the clocks in which SYNC_STATUS [2] sets and clears, and
+// the cases in which it stays set after SYNC0 stops
+task automatic sync_pending();
+  logic [63:0] start;
+  logic [31:0] data;
+  sync_begin(sync_random_load());
+
+  chk.note("UPDATE while SYNC0 is off is ignored");
+  sync_write(REG_SYNC_CMD, 32'h1);
+  sync_status_at(apb.last.done_edge + 2, "UPDATE while off", data);
+
+  chk.note("cyclic: the bit is read in the clock of the rise hit and the clocks around it");
+  for (int d = -1; d <= 2; d++) begin
+    for (int mode = 0; mode < 2; mode++) begin
+      longint unsigned hit;
+      sync_clear_status();
+      start = sync_start_ahead(3000, 3100);
+      sync_configure(start, 4000, mode ? 8 : 1000, 0, 1);
+      sync_activate(mode ? SYNC_ACK : SYNC_CYCLIC, 1'b0);
+      sync_wait_until(start + 1500);
+      sync_write(REG_SYNC0_CYCLE, 4100);
+      sync_write(REG_SYNC_CMD, 32'h1);
+      sync_status_at(apb.last.done_edge + 2, "UPDATE while running", data);
+      chk.check_eq("pending bit set by UPDATE", data[2], 1'b1);
+      sync_model.advance(tb_if.cycle);
+      hit = sync_model.next_hit(0);
+      chk.note($sformatf("%s: read at the rise hit %s%0d%s", mode ? "acknowledged" : "cyclic",
+                         d < 0 ? "-" : "+", d < 0 ? -d : d, mode ? " (an overrun)" : ""));
+      sync_status_at(hit + longint'(d), "pending bit around the rise hit", data);
+      sync_wait_ns(2000);
+      sync_write(REG_SYNC_CMD, 32'h1);
+      sync_stop();
+      sync_status_at(apb.last.done_edge + 2, "after a deactivation", data);
+      chk.check_eq("pending bit cleared by a deactivation", data[2], 1'b0);
+      sync_write(REG_SYNC_CMD, 32'h6);
+      sync_compare("pending bit at a rise hit");
+    end
+  end
+
+  chk.note("single-shot: UPDATE after the rise hit stays pending after the stop");
+  sync_pending_single();
+  chk.note("a write with ACT0 clear while SYNC0 is off");
+  sync_pending_write_off();
+  chk.note("UPDATE in the clock of a late start");
+  sync_pending_late();
+  sync_check_irq("pending update");
+  sync_finish("pending update");
+endtask
+
+// SYNC0_NEXT and SYNC1_NEXT read in the clock before and the clock of every
+// change; the activation load is read in the first free clock after the write
+task automatic sync_next_clocks();
+  int unsigned checked[2][4][2];
+  string       kind_names[4];
+  kind_names = '{"activation load", "SYNC0 target", "SYNC1 base", "SYNC1 target"};
+  foreach (checked[n, k, o]) checked[n][k][o] = 0;
+  sync_begin(sync_random_load());
+  for (int round = 0; round < 18; round++) begin
+    logic [1:0]      mode;
+    logic [31:0]     div;
+    logic [63:0]     start;
+    longint unsigned activation;
+    longint unsigned last_path;
+    longint unsigned horizon;
+    int              offset;
+    int              first_read;
+    offset = round % 2 == 0 ? -1 : 0;
+    first_read = round / 2 % 3;
+    mode = round / 6 == 2 ? SYNC_SINGLE : SYNC_CYCLIC;
+    div = round / 6 == 1 ? 2 : 1;
+    start = sync_start_ahead(1500, 1600);
+    chk.note($sformatf("round %0d: mode %0d, N %0d, reads %0s the change", round, mode, div,
+                       offset < 0 ? "one clock before" : "in the clock of"));
+    sync_configure(start, 3000, 500, round % 4 < 2 ? 1200 : 20, div);
+    sync_activate(mode, SYNC1_EN);
+    activation = apb.last.done_edge - 1;
+
+    // Read one register in the first free clock, or leave it free for the next change
+    last_path = activation;
+    if (first_read < 2 && !(first_read == 1 && !SYNC1_EN)) begin
+      sync_next_at(first_read, activation + 3, "activation load");
+      checked[first_read][NEXT_START][1]++;
+      last_path = activation + 3;
+    end
+
+    // Read each later change of either register at its clock plus the offset
+    horizon = sync_time.first_at_least({start + 4 * 3000 + 600, 32'h0}, tb_if.cycle);
+    while (tb_if.cycle + 8 < horizon) begin
+      int              best_n;
+      int              best_i;
+      longint unsigned best_path;
+      sync_model.advance(tb_if.cycle + 8);
+      best_n = -1;
+      best_i = -1;
+      best_path = 0;
+      for (int n = 0; n < 2; n++) begin
+        for (int i = 0; i < sync_model.next_log[n].size(); i++) begin
+          longint unsigned path;
+          path = sync_model.next_log[n][i].from_edge + longint'(offset);
+          if (sync_model.next_log[n][i].from_edge <= activation + 1 &&
+              sync_model.next_log[n][i].kind == NEXT_START) continue;
+          if (path < last_path + 6 || path < tb_if.cycle + 3) continue;
+          if (best_n < 0 || path < best_path) begin
+            best_n = n;
+            best_i = i;
+            best_path = path;
+          end
+        end
+      end
+      if (best_n < 0) begin
+        clk_rst.clocks(4);
+        continue;
+      end
+      if (best_n == 1 && !SYNC1_EN) begin
+        last_path = best_path;
+        continue;
+      end
+      sync_next_at(best_n, best_path, kind_names[sync_model.next_log[best_n][best_i].kind]);
+      checked[best_n][sync_model.next_log[best_n][best_i].kind][offset + 1]++;
+      last_path = best_path;
+    end
+    chk.check(sync_model.next_exact, $sformatf("round %0d: the model follows every clock (%s)", round,
+                                               sync_model.next_inexact_why));
+
+    // Stop between changes; the registers keep their values
+    sync_model.advance(tb_if.cycle + 8);
+    while (!sync_model.quiet(tb_if.cycle + 1, tb_if.cycle + 24)) begin
+      clk_rst.clocks(8);
+      sync_model.advance(tb_if.cycle + 8);
+    end
+    clk_rst.clocks(10);
+    sync_stop();
+    sync_next_at(0, tb_if.cycle + 4, "after the stop");
+    sync_next_at(1, tb_if.cycle + 4, "after the stop");
+    sync_compare("next registers");
+  end
+  foreach (checked[n, k, o]) begin
+    if (n == 1 && !SYNC1_EN) continue;
+    if (k == NEXT_START && o != 1) continue;
+    if (n == 0 && (k == NEXT_BASE || k == NEXT_TARGET1)) continue;
+    if (n == 1 && k == NEXT_TARGET0) continue;
+    string when;
+    when = k == NEXT_START ? "in the first free clock after" : o == 0 ? "one clock before" :
+           "in the clock of";
+    chk.note($sformatf("SYNC%0d_NEXT %s read %s the change: %0d times", n, kind_names[k], when,
+                       checked[n][k][o]));
+    chk.check(checked[n][k][o] != 0, $sformatf("SYNC%0d_NEXT %s read %s the change", n,
+                                               kind_names[k], when));
+  end
+  sync_check_irq("next registers");
+  sync_finish("next registers");
+endtask
+
+// ACK0 and ACK1 in cyclic and single-shot mode are ignored, also while the
+// output is high and in the clocks of its edges
+task automatic sync_ack_ignored();
+  sync_begin(sync_random_load());
+  for (int round = 0; round < 2; round++) begin
+    logic [1:0] mode;
+    mode = round == 0 ? SYNC_CYCLIC : SYNC_SINGLE;
+    for (int place = 0; place < 6; place++) begin
+      logic [63:0]     start;
+      longint unsigned hit;
+      longint unsigned rise_edge;
+      longint unsigned path;
+      sync_clear_status();
+      start = sync_start_ahead(3000, 3100);
+      sync_configure(start, 4000, 1000, 300, 1);
+      sync_activate(mode, SYNC1_EN);
+      sync_model.advance(tb_if.cycle);
+      hit = sync_model.next_hit(0);
+      sync_model.advance(hit);
+      rise_edge = sync_model.changes[0][$].edge_num;
+      case (place)
+        0: path = hit;
+        1: path = rise_edge;
+        2: path = rise_edge + 1;
+        default: path = 0;
+      endcase
+      if (place >= 3) begin
+        sync_wait_until(start + 200);
+        sync_model.advance(tb_if.cycle);
+        hit = sync_model.next_hit(0);
+        path = place == 3 ? hit - 1 : place == 4 ? hit : hit + 1;
+      end
+      chk.note($sformatf("mode %0d: ACK0 and ACK1 on the path in clock %0d (%s)", mode, path,
+                         place == 0 ? "rise hit" : place == 1 ? "rise edge" :
+                         place == 2 ? "first high clock" : place == 3 ? "clock before the fall hit" :
+                         place == 4 ? "fall hit" : "clock after the fall hit"));
+      sync_ack_at(path, 32'h6);
+      sync_wait_until(start + 2 * 4000 + 100);
+      sync_write(REG_SYNC_CMD, 32'h6);
+      sync_compare($sformatf("acknowledge in mode %0d", mode));
+      sync_check_status("acknowledge ignored");
+      sync_stop();
+    end
+  end
+  sync_check_irq("acknowledge ignored");
+  sync_finish("acknowledge ignored");
+endtask
+
 task automatic run_sync_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1689,6 +2054,9 @@ task automatic run_sync_test(string name, output bit found);
     "sync_step_twice": sync_step_twice();
     "sync_step_restart": sync_step_restart();
     "sync_step_matrix": sync_step_matrix();
+    "sync_pending": sync_pending();
+    "sync_next_clocks": sync_next_clocks();
+    "sync_ack_ignored": sync_ack_ignored();
     default: found = 1'b0;
   endcase
 endtask
