@@ -179,7 +179,10 @@ class odc_host_model;
   } dg_write_t;
 
   localparam int unsigned DG_STATUS_WINDOW = 8;
-  localparam int unsigned RX_DONE_WINDOW = 4;
+
+  // Clocks from a port-0 start of frame to the clock after the last frame-job
+  // result, with the sequencer idle so the job is granted in its request clock
+  localparam int unsigned FRAME_JOB_DONE = 9;
 
   // Build
   int unsigned            num_ports;
@@ -240,6 +243,7 @@ class odc_host_model;
   bit                     rx_armed;
   bit                     rx_frame_armed;
   longint unsigned        rx_settle_edge;
+  longint unsigned        dg_sof_edge;
 
   // Drift servo and monitor, run one clock at a time behind the register path
   odc_servo_model         servo;
@@ -305,6 +309,7 @@ class odc_host_model;
     rx_armed = 1'b0;
     rx_frame_armed = 1'b0;
     rx_settle_edge = 0;
+    dg_sof_edge = 0;
     servo.reset(first_edge);
     servo_clock = first_edge;
     servo_step_index = 0;
@@ -593,16 +598,29 @@ class odc_host_model;
     dg_writes.insert(index, item);
   endfunction
 
-  // A measurement starts for the current frame
-  function void rx_start(longint unsigned x);
+  // Measurement complete in clock x: ARMED falls and the event pulses
+  function void rx_complete(longint unsigned x);
+    rx_armed = 1'b0;
+    rx_settle_edge = x + 1;
+    add_irq_event(x, 15'(1) << IRQ_RX_DONE);
+  endfunction
+
+  // A measurement starts for the current frame in clock x, at its start of
+  // frame or at a datagram arm. One built port completes when RX0 is written:
+  // two clocks after an arm that finds port 0 converted, or in the clock after
+  // the last result of the frame job.
+  function void rx_start(longint unsigned x, bit at_sof);
     rx_pending = 1'b0;
     rx_frame_armed = 1'b1;
     rx_armed = 1'b1;
-    // One built port completes as soon as port 0 is written
     if (num_ports == 1) begin
-      rx_armed = 1'b0;
-      rx_settle_edge = x + RX_DONE_WINDOW;
-      irq_event_window(15'(1) << IRQ_RX_DONE, x + RX_DONE_WINDOW);
+      if (at_sof) begin
+        rx_complete(x + FRAME_JOB_DONE);
+      end else begin
+        if (x < dg_sof_edge + SEQ_BUDGET + 2)
+          $error("host model: datagram arm in clock %0d before port 0 is surely converted", x);
+        rx_complete(x + 2);
+      end
     end
   endfunction
 
@@ -629,7 +647,7 @@ class odc_host_model;
       end
       default: begin
         // Arm the current frame once; a later arm of the same frame has no effect
-        if (dg_had_frame && !rx_frame_armed) rx_start(item.path_edge);
+        if (dg_had_frame && !rx_frame_armed) rx_start(item.path_edge, 1'b0);
       end
     endcase
   endfunction
@@ -647,11 +665,13 @@ class odc_host_model;
     dg_delay_strb  = '0;
     dg_offset_strb = '0;
 
-    // Close a measurement of the previous frame and take a pending host arm
-    if (rx_armed) irq_event_window(15'(1) << IRQ_RX_DONE, n + RX_DONE_WINDOW);
+    // Close a measurement of the previous frame in the next clock and take a
+    // pending host arm
+    if (rx_armed) rx_complete(n + 1);
     rx_armed = 1'b0;
     rx_frame_armed = 1'b0;
-    if (rx_pending) rx_start(n);
+    dg_sof_edge = n;
+    if (rx_pending) rx_start(n, 1'b1);
   endfunction
 
   // Datagram read strobe sampled at edge n. Returns the clock in which its

@@ -1668,6 +1668,36 @@ task automatic host_end_byte();
   host_finish();
 endtask
 
+// IRQ_RX_DONE in its exact clock, seen on o_irq with only that source
+// enabled: a host arm and a datagram arm, each closed by the next frame
+task automatic host_rx_done();
+  logic [31:0] seen;
+  host_start();
+  host_write(REG_IRQ_ENABLE, 32'(1) << IRQ_RX_DONE, 4'hF, "enable IRQ_RX_DONE");
+  for (int round = 0; round < 4; round++) begin
+    bit datagram_arm;
+    datagram_arm = round % 2 == 1;
+    chk.note($sformatf("round %0d: %s arm", round, datagram_arm ? "datagram" : "host"));
+    if (!datagram_arm) host_write(REG_RX_ARM, 32'h1, 4'hF, "host arm");
+    host_open_frame();
+    if (datagram_arm) host_dg_write(REG_RX_ARM, 8'h01);
+    clk_rst.clocks(8);
+    host_read(REG_RX_ARM, seen, "RX_ARM in the measured frame");
+    host_read(REG_IRQ_STATUS, seen, "IRQ_STATUS in the measured frame");
+    host_dg_frame_end();
+    clk_rst.clocks(SEQ_BUDGET + 4);
+
+    // The next start of frame closes ports that never capture
+    host_open_frame();
+    host_read(REG_IRQ_STATUS, seen, "IRQ_STATUS after the closing frame");
+    host_read(REG_RX_ARM, seen, "RX_ARM after the closing frame");
+    host_write(REG_IRQ_STATUS, 32'(1) << IRQ_RX_DONE, 4'hF, "clear IRQ_RX_DONE");
+    host_dg_frame_end();
+    clk_rst.clocks(SEQ_BUDGET + 4);
+  end
+  host_finish();
+endtask
+
 task automatic run_host_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1690,6 +1720,7 @@ task automatic run_host_test(string name, output bit found);
     "host_dg_waits": host_dg_waits();
     "host_reset_setup": host_reset_setup();
     "host_end_byte": host_end_byte();
+    "host_rx_done": host_rx_done();
     default: found = 1'b0;
   endcase
 endtask
