@@ -258,6 +258,16 @@ outcome depends on the sequencer's schedule and is not stated. Datagram
 commits of ``DELAY`` always fall outside this window, because the spacing puts
 the frame end at least 42 clocks before the next start of frame.
 
+The frame job reads the offset in force in clocks g + 4 and g + 5 of its grant
+clock g. An ``OFFSET`` write on the register path in clock E + 4 or earlier
+therefore counts for the frame's local time ``local0``, and one in clock E + 40
+or later does not. For a write in clocks E + 5 to E + 39 the local time is not
+stated and can take one half from each offset. The grant clock does not show
+at the ports, because it depends on the jobs of the other units, so neither
+window can be narrowed. Such a write steps the time within the measurement
+whenever it reaches the job, and the measurement is then flagged invalid (next
+paragraph).
+
 The new offset is in force from clock c + 1 and the new time from clock
 c + 3. A frame or port job that reads the offset in clock c + 1 or later with a
 time captured before clock c + 3 mixes the new offset with the old time, and

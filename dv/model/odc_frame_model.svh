@@ -124,6 +124,10 @@ class odc_frame_model;
   localparam int FRAME_JOB_MIN = 8;
   localparam int PORT_CONV_MIN = 6;
 
+  // Last clock after a port-0 start of frame in which a DELAY write may or may
+  // not reach the frame job: its grant comes by clock E + 35
+  localparam int DELAY_OPEN_LAST = 34;
+
   // Byte-interface spacing, in clocks
   localparam int SPACING_MIN = 42;
 
@@ -877,9 +881,16 @@ class odc_frame_model;
   endfunction
 
   // Host writes that reach the unit at an edge
+  // The frame job of a start of frame at edge E takes a DELAY write on the
+  // path up to clock E, and the outcome of one in E + 1 to E + 34 is not stated
   function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
     delay = value;
     unsettle(REG_DELAY, at_edge + 1);
+    if (!frame_seen) return;
+    if (at_edge == frame_sof_edge) frame_comp = frame_t0 - {40'b0, delay};
+    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST)
+      $error("frame model: DELAY write in clock E+%0d of the frame job, whose outcome is not stated",
+             at_edge - frame_sof_edge);
   endfunction
 
   function void host_write_offset(longint unsigned at_edge, logic [63:0] value);

@@ -1655,7 +1655,9 @@ task automatic frame_reset_mid();
                      });
       at = release_edge + 60;
     end else begin
-      at = release_edge;
+      // Keep the DELAY write out of the clocks after the start of frame in
+      // which its effect on the frame is not stated
+      at = round == 1 ? release_edge + 1 : release_edge;
     end
     dgs.delete();
     dgs.push_back(frame_dg_read(REG_SYSTIME_LO, 8, 1));
@@ -1666,9 +1668,10 @@ task automatic frame_reset_mid();
     // An APB write in the first clock after reset
     if (round % 2 == 1) begin
       longint unsigned path_edge;
-      frame_apb_write(REG_DELAY, 32'h0000_0777, path_edge);
+      frame_apb_write(round == 1 ? REG_DELAY : REG_FWD1, 32'h0000_0777, path_edge);
       chk.check_eq("APB setup in the first clock after reset", apb.last.setup_edge, release_edge);
-      fmodel.host_write_delay(path_edge, 32'h0000_0777);
+      if (round == 1) fmodel.host_write_delay(path_edge, 32'h0000_0777);
+      else fmodel.host_write_fwd(path_edge, 1, 32'h0000_0777);
     end
     clk_rst.before_edge(done + 80);
     at = tb_if.cycle + 20;
