@@ -1903,7 +1903,7 @@ task automatic sync_next_clocks();
     activation = apb.last.done_edge - 1;
 
     // Read one register in the first free clock, or leave it free for the next change
-    last_path = activation;
+    last_path = activation - 3;
     if (first_read < 2 && !(first_read == 1 && !SYNC1_EN)) begin
       sync_next_at(first_read, activation + 3, "activation load");
       checked[first_read][NEXT_START][1]++;
@@ -1942,6 +1942,10 @@ task automatic sync_next_clocks();
         last_path = best_path;
         continue;
       end
+      if (sync_model.next_log[best_n][best_i].from_edge < activation + 16)
+        chk.note($sformatf("SYNC%0d_NEXT shows its first computed value in clock a+%0d, read in a+%0d",
+                           best_n, sync_model.next_log[best_n][best_i].from_edge - activation,
+                           best_path - activation));
       sync_next_at(best_n, best_path, kind_names[sync_model.next_log[best_n][best_i].kind]);
       checked[best_n][sync_model.next_log[best_n][best_i].kind][offset + 1]++;
       last_path = best_path;
