@@ -40,7 +40,8 @@ edges:
        staged 64-bit writes, byte strobes, ``pslverr``, the ID fields, loads
        and steps near the low-word wrap, zero steps, interrupts, reset alone,
        in mid-transfer and before an access in the first clock after it,
-       datagram accesses meeting host writes, random traffic
+       datagram accesses meeting host writes, the clock of ``IRQ_RX_DONE``
+       on ``o_irq``, random traffic
    * - ``frame_*``
      - Inserted system-time bytes, 4- and 8-byte reference writes, staged
        offset and delay, bad and aborted frames, the spacing rules, a node that
@@ -58,7 +59,11 @@ edges:
        at the cycle boundary, steps inside and beyond the window, a zero offset
        rewrite near an edge, reset in mid-pulse, a 2,000-period jitter run at
        125 µs, targets on the re-check boundary with a 1 ms cycle, steps at a
-       compare hit
+       compare hit, acknowledges ignored in cyclic and single-shot mode in the
+       clocks around each edge, the clocks in which the update-pending bit
+       sets and clears and the cases in which it stays set after SYNC0 stops,
+       ``SYNC0_NEXT`` and ``SYNC1_NEXT`` in the clock before and the clock of
+       every change
    * - ``servo_*``
      - Trim, state, interrupts and time bit-exact and clock-exact against the
        model: the sign of the correction, both ends of the gain range and
@@ -277,7 +282,7 @@ Subset
 The run takes these entries of ``dv/tests.list``:
 
 * every ``tb_top`` entry of every build that starts from reset and has no
-  build option of its own, except the two ``sync_jitter`` runs (237 of 288
+  build option of its own, except the two ``sync_jitter`` runs (245 of 296
   entries),
 * every unit testbench entry of the time base, port latches, datagram engine,
   servo and monitor that starts from reset and has no build option of its own

@@ -225,18 +225,22 @@ is the specification's.
 - The monitor's drop of a difference within `SERVO_SPACING` of the last, and of one that arrives with a step,
   cannot happen in the block, because the datagram engine delivers differences at least 44 clocks apart and
   drops one whose delivery clock has a step. Only `servo_monitor_unit` reaches them.
-- The reference model checks `IRQ_RX_DONE` within a 4-clock window, although the specification gives its
-  exact clock. The model reads `DELAY` and `OFFSET` at the start of frame where the RTL reads them at the
-  frame job's grant, and the tests keep those writes clear of that window, which the specification leaves
-  open.
+- The specification leaves open how a `DELAY` write in clocks E + 1 to E + 34 after a port-0 start of frame
+  at edge E, or an `OFFSET` write in clocks E + 5 to E + 39, reaches that frame, because the frame job's
+  grant does not show at the ports. The reference model stops a test that writes `DELAY` in that window,
+  and it checks the values of a measurement with an `OFFSET` write in its window only when the measurement
+  is not flagged INVALID.
 - Two port-latch fixes for a broken start-of-frame spacing (an arm lost in the clock of a start of frame, and
   a start of frame in the clock of the last frame result while a port capture waits) are covered only by
   `port_latch_unit_spacing` and `frame_arm_abort_same_clock`. A datagram `OFFSET` commit cannot meet an update
   in progress within the spacing rules, so only host `OFFSET` writes test that case.
-- The SYNC section states clocks that no test checks: an acknowledge in cyclic or single-shot mode, the
-  clocks in which `SYNC_STATUS` [2] sets and clears, and every clock of `SYNC0_NEXT` and `SYNC1_NEXT`. The
-  update-pending bit stays set after SYNC0 stops without a deactivation until the next activation, where the
-  reference model clears it at the stop, and no test reaches that case.
+- The activating write holds the register path in clock a, so `sync_next_clocks` reads the activation load
+  of `SYNC0_NEXT` and `SYNC1_NEXT` first in clock a + 3, not in clock a + 1. The set clock of the
+  update-pending bit is seen the same way, three clocks after the UPDATE write. Its clear clocks are read
+  exactly.
+- No test reaches a late first SYNC1 target that stops SYNC0 while an update is pending. It needs the first
+  SYNC1 check to take a later system time than the SYNC0 check, which happens only while a SYNC1 job of the
+  previous activation is in flight, and the ports do not show when that check takes its time.
 - In `line_jitter_def` the largest change of consecutive SYNC0 periods is 117.4 ps, 0.25 ps above the
   specification's bound of the slew term plus one fine step (117.2 ps) and within the target of 148.2 ps. The
   placement check and proofs assume a uniform fine grid, which a trimmed clock does not give exactly, and the

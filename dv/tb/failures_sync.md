@@ -144,6 +144,32 @@ section Modes says for an acknowledge while the output is low, and
 
 All of these agree with the RTL on the current tree.
 
+## Exact clocks of the SYNC section
+
+The model now keeps a pending update after SYNC0 stops, as section SYNC
+generator, Update, states, and clears it at the next write of `SYNC_CTRL` with
+ACT0 set, accepted or refused. It gives `SYNC0_NEXT` and `SYNC1_NEXT` by clock
+from the rules of section Registers, with the SYNC jobs placed on the sequencer
+in round-robin order. The following checks were added, and the RTL agrees with
+each on the default and the minimal build, seed 1.
+
+| Check | Test |
+|---|---|
+| UPDATE while SYNC0 is off is ignored | `sync_pending` |
+| The bit read in the clock before, of and after a rise hit, cyclic and acknowledged (overrun) | `sync_pending` |
+| Clear by a deactivation, by an accepted and by a refused write with ACT0 | `sync_pending` |
+| Single-shot: UPDATE on the path one clock before, in and after the rise hit and the fall hit; the bit read every third clock for 300 clocks after the fall | `sync_pending` |
+| A write with ACT0 clear while SYNC0 is off keeps the bit | `sync_pending` |
+| Start in the past: ACT0 reads one up to clock a + 8 and zero from a + 9, so the late check ends in a + 8; an UPDATE in a + 8 stays pending, one in a + 3 to a + 7 is cleared, one in a + 9 or a + 10 is ignored | `sync_pending` |
+| `SYNC0_NEXT` computed targets, `SYNC1_NEXT` bases and targets, and the SYNC1 target of an activation, each read one clock before and in the clock of the change; cyclic with N = 1 and 2, and single-shot | `sync_next_clocks` |
+| The activation load, read in clock a + 3, the first free clock after the write | `sync_next_clocks` |
+| ACK0 and ACK1 in cyclic and single-shot mode on the path at the rise hit, the rise edge, the first high clock, and the clocks around the fall hit | `sync_ack_ignored` |
+
+Not reached: an update pending when a late first SYNC1 target stops SYNC0.
+The first SYNC1 check is late alone only when it takes a later time than the
+SYNC0 check, which needs a SYNC1 job of the previous activation in flight, and
+the clock in which a check takes its time does not show at the ports.
+
 ## Coverage limits of the current runs
 
 - With the trim at zero every clock edge lies on a 1/8 ns grid, so the
