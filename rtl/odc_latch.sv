@@ -195,7 +195,7 @@ module odc_latch
       assign fresh[s]      = new_r;
       assign overrun[s]    = overrun_r;
       assign stepped[s]    = stepped_r;
-      assign o_seq_opnd[s] = '{a: raw_r, code: code_r, default: '0};
+      assign o_seq_opnd[s] = '{a: raw_r, code: SOF_CODE_W'(code_r), default: '0};
 
 `ifndef SYNTHESIS
       // One job at a time, held until its grant

@@ -267,13 +267,16 @@ package odc_pkg;
   localparam int NUM_JOBS = 11;
 
   // Job operands, held by the source and captured at the grant
+  // A LATCH job fills the low CODE_W bits of code. The speed bit gbe selects
+  // the gigabit conversion of a start-of-frame code.
   typedef struct packed {
-    ts_t        a;
-    ts_t        b;
-    ts_t        c;
-    ts_t        d;
-    logic [3:0] code;
-    logic [1:0] mode;
+    ts_t                   a;
+    ts_t                   b;
+    ts_t                   c;
+    ts_t                   d;
+    logic                  gbe;
+    logic [SOF_CODE_W-1:0] code;
+    logic [1:0]            mode;
   } seq_opnd_t;
 
   // Tagged result broadcast

@@ -3,7 +3,9 @@
 module odc_seq
   import odc_pkg::*;
   import odc_seq_pkg::*;
-(
+#(
+    parameter bit GBE_EN = 1'b1
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic      [NUM_JOBS-1:0] i_req,
@@ -15,7 +17,7 @@ module odc_seq
   // Word split of a timestamp: low op {ns[31:0], frac}, high op ns[63:32]
   localparam int LO_W = TS32_W;
   localparam int HI_W = TS_W - TS32_W;
-  localparam int PHASE_W = 11;
+  localparam int PHASE_W = 12;
   localparam int JOB_W = $bits(job_e);
   localparam int HOLD_W = HI_W;
 
@@ -36,6 +38,29 @@ module odc_seq
   localparam phase_table_t SOF_PHASE = phase_table(SOF_LATENCY);
   localparam phase_table_t LATCH_PHASE = phase_table(LATCH_LATENCY);
 
+  // Gigabit corrections, 4*480 + 16*code + 8, with codes past the last tap
+  // taken as the last tap
+  typedef logic [2**SOF_CODE_W-1:0][PHASE_W-1:0] gbe_table_t;
+
+  function automatic gbe_table_t gbe_table();
+    for (int code = 0; code < 2 ** SOF_CODE_W; code++) begin
+      gbe_table[code] = PHASE_W'(SOF_LATENCY_GBE * TICK_TS + GBE_HALF_STEP_TS +
+                                 GBE_STEP_TS * (code > GBE_CODE_MAX ? GBE_CODE_MAX : code));
+    end
+  endfunction
+
+  localparam gbe_table_t GBE_PHASE = gbe_table();
+
+  // Correction of a start of frame at its own speed
+  function automatic logic [PHASE_W-1:0] sof_phase(input logic gbe,
+                                                    input logic [SOF_CODE_W-1:0] code);
+    if (GBE_EN && gbe) begin
+      sof_phase = GBE_PHASE[code];
+    end else begin
+      sof_phase = SOF_PHASE[code[CODE_W-1:0]];
+    end
+  endfunction
+
   // Operand bits each job reads. The high words of a, b and c that a job
   // needs after its grant clock are held in A from the grant.
   function automatic seq_opnd_t opnd_mask(input job_e job);
@@ -45,6 +70,7 @@ module odc_seq
         opnd_mask.a = '1;
         opnd_mask.b[HOLD_W-1:0] = '1;
         opnd_mask.c[TS_W-1:TS_FRAC_W] = '1;
+        opnd_mask.gbe = GBE_EN;
         opnd_mask.code = '1;
       end
       JOB_TDIFF: begin
@@ -57,12 +83,13 @@ module odc_seq
         opnd_mask.b[LO_W-1:0] = '1;
         opnd_mask.c[HOLD_W-1:0] = '1;
         opnd_mask.d[LO_W-1:TS_FRAC_W] = '1;
+        opnd_mask.gbe = GBE_EN;
         opnd_mask.code = '1;
         opnd_mask.mode[0] = 1'b1;
       end
       JOB_LATCH0, JOB_LATCH1, JOB_LATCH2, JOB_LATCH3: begin
         opnd_mask.a = '1;
-        opnd_mask.code = '1;
+        opnd_mask.code[CODE_W-1:0] = '1;
       end
       JOB_SYNC0, JOB_SYNC1: begin
         opnd_mask.a = '1;
@@ -334,8 +361,8 @@ module odc_seq
     for (int j = 0; j < NUM_JOBS; j++) begin
       if (pick[j]) begin
         unique case (job_class(job_e'(j)))
-          CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code]);
-          CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(SOF_PHASE[i_opnd[j].code]);
+          CLS_LATCH: y_first = y_first | ~LO_W'(LATCH_PHASE[i_opnd[j].code[CODE_W-1:0]]);
+          CLS_FRAME, CLS_PORT: y_first = y_first | ~LO_W'(sof_phase(i_opnd[j].gbe, i_opnd[j].code));
           CLS_SYNC: y_first = y_first | (i_opnd[j].b[LO_W-1:0] & {LO_W{~i_opnd[j].mode[0]}});
           default: y_first = y_first | ~i_opnd[j].b[LO_W-1:0];
         endcase
@@ -572,9 +599,11 @@ module odc_seq
 
   always_comb begin
     if (|pick[JOB_LATCH3:JOB_LATCH0]) begin
-      sva_phase = LATCH_PHASE[opnd.code];
+      sva_phase = LATCH_PHASE[opnd.code[CODE_W-1:0]];
+    end else if (opnd.gbe) begin
+      sva_phase = GBE_PHASE[opnd.code];
     end else begin
-      sva_phase = SOF_PHASE[opnd.code];
+      sva_phase = SOF_PHASE[opnd.code[CODE_W-1:0]];
     end
     unique case (dec_op.y_sel)
       Y_PHASE: sva_y_first = LO_W'(sva_phase);

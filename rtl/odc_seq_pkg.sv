@@ -11,8 +11,18 @@ package odc_seq_pkg;
   localparam int LAST_BOUND = 40;
   localparam int SPACED_BOUND = 38;
 
-  // Result select width on the broadcast
+  // Result selects on the broadcast. A job with one result sends SEL_ONLY.
   localparam int SEL_W = 2;
+  localparam logic [SEL_W-1:0] SEL_ONLY = SEL_W'(0);
+  localparam logic [SEL_W-1:0] SEL_FRAME_T0 = SEL_W'(0);
+  localparam logic [SEL_W-1:0] SEL_FRAME_COMP = SEL_W'(1);
+  localparam logic [SEL_W-1:0] SEL_FRAME_LOCAL = SEL_W'(2);
+  localparam logic [SEL_W-1:0] SEL_PORT_TIME = SEL_W'(0);
+  localparam logic [SEL_W-1:0] SEL_PORT_LOOP = SEL_W'(1);
+  localparam logic [SEL_W-1:0] SEL_PORT_LOCAL = SEL_W'(2);
+  localparam logic [SEL_W-1:0] SEL_SYNC_TARGET = SEL_W'(0);
+  localparam logic [SEL_W-1:0] SEL_SYNC_END = SEL_W'(1);
+  localparam logic [SEL_W-1:0] SEL_SYNC_REMAIN = SEL_W'(2);
 
   // Program classes
   typedef enum logic [2:0] {

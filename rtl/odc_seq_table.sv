@@ -17,7 +17,7 @@ module odc_seq_table
         sub: 1'b1,
         wr_a: 1'b0,
         emit: 1'b0,
-        sel: SEL_W'(0),
+        sel: SEL_ONLY,
         last: 1'b0,
         fmt: FMT_WIDE,
         flag: FLAG_NONE
@@ -43,7 +43,7 @@ module odc_seq_table
             o_op.hi   = 1'b1;
             o_op.wr_a = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = SEL_W'(0);
+            o_op.sel  = SEL_FRAME_T0;
           end
           STEP_W'(2): begin
             o_op.y_sel = Y_HOLD;
@@ -51,7 +51,7 @@ module odc_seq_table
           STEP_W'(3): begin
             o_op.hi   = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = SEL_W'(1);
+            o_op.sel  = SEL_FRAME_COMP;
           end
           STEP_W'(4): begin
             o_op.y_sel = Y_C;
@@ -60,7 +60,7 @@ module odc_seq_table
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_C;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(2);
+            o_op.sel   = SEL_FRAME_LOCAL;
             o_op.last  = 1'b1;
           end
         endcase
@@ -91,7 +91,7 @@ module odc_seq_table
             o_op.y_sel = Y_PHASE;
             o_op.wr_a  = 1'b1;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(0);
+            o_op.sel   = SEL_PORT_TIME;
             o_op.fmt   = FMT_ZERO;
           end
           STEP_W'(1): begin
@@ -101,7 +101,7 @@ module odc_seq_table
             end else begin
               o_op.y_sel = Y_D;
               o_op.emit  = 1'b1;
-              o_op.sel   = SEL_W'(2);
+              o_op.sel   = SEL_PORT_LOCAL;
               o_op.last  = 1'b1;
               o_op.fmt   = FMT_ZERO;
             end
@@ -110,14 +110,14 @@ module odc_seq_table
             o_op.x_sel = X_SUM;
             o_op.y_sel = Y_HOLD;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(1);
+            o_op.sel   = SEL_PORT_LOOP;
             o_op.fmt   = FMT_BORROW;
             o_op.flag  = FLAG_RANGE;
           end
           default: begin
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(2);
+            o_op.sel   = SEL_PORT_LOCAL;
             o_op.last  = 1'b1;
             o_op.fmt   = FMT_ZERO;
           end
@@ -148,13 +148,13 @@ module odc_seq_table
             o_op.sub  = 1'b0;
             o_op.wr_a = 1'b1;
             o_op.emit = 1'b1;
-            o_op.sel  = SEL_W'(0);
+            o_op.sel  = SEL_SYNC_TARGET;
           end
           STEP_W'(2): begin
             o_op.y_sel = Y_HOLD;
             o_op.sub   = 1'b0;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(1);
+            o_op.sel   = SEL_SYNC_END;
             o_op.fmt   = FMT_ZERO;
           end
           STEP_W'(3): begin
@@ -164,7 +164,7 @@ module odc_seq_table
             o_op.hi    = 1'b1;
             o_op.y_sel = Y_D;
             o_op.emit  = 1'b1;
-            o_op.sel   = SEL_W'(2);
+            o_op.sel   = SEL_SYNC_REMAIN;
             o_op.last  = 1'b1;
             o_op.flag  = FLAG_SYNC;
           end

@@ -25,7 +25,10 @@ module odc_seq_formal
   logic     [NUM_JOBS-1:0] gnt;
   seq_res_t                res;
 
-  odc_seq dut (
+  // Build the gigabit corrections, so the speed bit of every source is free
+  odc_seq #(
+      .GBE_EN(1'b1)
+  ) dut (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_req  (i_req),

@@ -1,8 +1,11 @@
 // Sequencer unit testbench
 
-module tb_seq;
+module tb_seq
   import odc_pkg::*;
   import odc_seq_pkg::*;
+#(
+    parameter bit GBE_EN = 1'b1
+);
 
   localparam int WATCHDOG_CYCLES = 300_000;
   localparam int MAX_RESULTS = 3;
@@ -23,7 +26,9 @@ module tb_seq;
   seq_opnd_t [NUM_JOBS-1:0] opnd = '0;
   seq_res_t                 res;
 
-  odc_seq dut (
+  odc_seq #(
+      .GBE_EN(GBE_EN)
+  ) dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_req  (req),
@@ -84,6 +89,17 @@ module tb_seq;
     return ts_t'(latency * 480 + 30 * int'(code) + 15);
   endfunction
 
+  // Start-of-frame correction at the speed of the event. A gigabit code
+  // counts 16 units a step from 4 ticks and a half step, and stops at 29.
+  function automatic ts_t sof_fix(input seq_opnd_t op);
+    int code;
+    if (GBE_EN && op.gbe) begin
+      code = op.code > 5'd29 ? 29 : int'(op.code);
+      return ts_t'(4 * 480 + 8 + 16 * code);
+    end
+    return phase_fix(SOF_LATENCY, op.code[3:0]);
+  endfunction
+
   function automatic bit outside_32(input ts_t value);
     return ($signed(value) < -(72'sd1 <<< 31)) || ($signed(value) > ((72'sd1 <<< 31) - 72'sd1));
   endfunction
@@ -138,39 +154,39 @@ module tb_seq;
     got_count[j] = 0;
     case (job_e'(j))
       JOB_FRAME: begin
-        t0 = op.a - phase_fix(SOF_LATENCY, op.code);
-        expect_result(j, 2'd0, t0, 2'b00);
-        expect_result(j, 2'd1, t0 - op.b, 2'b00);
-        expect_result(j, 2'd2, t0 - op.c, 2'b00);
+        t0 = op.a - sof_fix(op);
+        expect_result(j, SEL_FRAME_T0, t0, 2'b00);
+        expect_result(j, SEL_FRAME_COMP, t0 - op.b, 2'b00);
+        expect_result(j, SEL_FRAME_LOCAL, t0 - op.c, 2'b00);
       end
       JOB_TDIFF: begin
         diff = op.a - op.b;
         if (op.mode[0]) begin
           diff = {{32{diff[39]}}, diff[39:0]};
         end
-        expect_result(j, 2'd0, diff, {1'b0, outside_32(diff)});
+        expect_result(j, SEL_ONLY, diff, {1'b0, outside_32(diff)});
       end
       JOB_PORT1, JOB_PORT2, JOB_PORT3: begin
-        tk = low40(op.a - phase_fix(SOF_LATENCY, op.code));
-        expect_result(j, 2'd0, tk, 2'b00);
+        tk = low40(op.a - sof_fix(op));
+        expect_result(j, SEL_PORT_TIME, tk, 2'b00);
         if (op.mode[0]) begin
           span = low40(tk - op.b);
           loop = span - op.c;
-          expect_result(j, 2'd1, loop, {1'b0, outside_32(loop)});
+          expect_result(j, SEL_PORT_LOOP, loop, {1'b0, outside_32(loop)});
         end
-        expect_result(j, 2'd2, low40(tk - op.d), 2'b00);
+        expect_result(j, SEL_PORT_LOCAL, low40(tk - op.d), 2'b00);
       end
       JOB_LATCH0, JOB_LATCH1, JOB_LATCH2, JOB_LATCH3: begin
-        expect_result(j, 2'd0, op.a - phase_fix(LATCH_LATENCY, op.code), 2'b00);
+        expect_result(j, SEL_ONLY, op.a - phase_fix(LATCH_LATENCY, op.code[3:0]), 2'b00);
       end
       default: begin
         target = op.mode[0] ? op.a : op.a + low40(op.b);
         remain = target - op.d;
         late   = $signed(remain) < $signed(ts_t'(SYNC_GUARD_NS) * 256);
         window = !late && ($signed(remain) < $signed((ts_t'(1) << (SYNC_WINDOW_NS_W - 1)) * 256));
-        expect_result(j, 2'd0, target, 2'b00);
-        expect_result(j, 2'd1, low40(target + ts_t'(op.c[31:0])), 2'b00);
-        expect_result(j, 2'd2, remain, {window, late});
+        expect_result(j, SEL_SYNC_TARGET, target, 2'b00);
+        expect_result(j, SEL_SYNC_END, low40(target + ts_t'(op.c[31:0])), 2'b00);
+        expect_result(j, SEL_SYNC_REMAIN, remain, {window, late});
       end
     endcase
   endfunction
@@ -248,7 +264,7 @@ module tb_seq;
         op.a = low40(op.a);
         op.c = {40'h0, $urandom()};
         op.d = {rand_ts() >> 8, 8'h00};
-        tk   = low40(op.a - phase_fix(SOF_LATENCY, op.code));
+        tk   = low40(op.a - sof_fix(op));
         loop = rand_near_limit(ts_t'(1) << 31);
         span = low40(loop + op.c);
         op.b = $urandom_range(0, 3) == 0 ? low40(rand_ts()) : low40(tk - span);
@@ -282,11 +298,11 @@ module tb_seq;
     ts_t base;
     fresh = {rand_ts() >> 8, 8'h00};
     if (job_e'(j) == JOB_FRAME) begin
-      base = opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code);
+      base = opnd_drive[j].a - sof_fix(opnd_drive[j]);
       opnd_drive[j].c = fresh;
       exp_value[j][2] = base - fresh;
     end else if (job_e'(j) inside {JOB_PORT1, JOB_PORT2, JOB_PORT3}) begin
-      base = low40(opnd_drive[j].a - phase_fix(SOF_LATENCY, opnd_drive[j].code));
+      base = low40(opnd_drive[j].a - sof_fix(opnd_drive[j]));
       opnd_drive[j].d = fresh;
       exp_value[j][exp_count[j]-1] = low40(base - fresh);
     end
@@ -492,6 +508,19 @@ module tb_seq;
       end
     end
 
+    $display("directed: every start-of-frame code at both speeds");
+    for (int code = 0; code < 32; code++) begin
+      for (int gbe = 0; gbe < 2; gbe++) begin
+        foreach (OFFSET_JOBS[k]) begin
+          op = gen_opnd(OFFSET_JOBS[k]);
+          op.gbe = gbe[0];
+          op.code = 5'(code);
+          op.mode[0] = code[0];
+          single(OFFSET_JOBS[k], op);
+        end
+      end
+    end
+
     $display("directed: range limits of the time difference");
     foreach (limit_cases[i]) begin
       for (int mode = 0; mode < 2; mode++) begin
@@ -510,7 +539,7 @@ module tb_seq;
       op = gen_opnd(JOB_PORT2);
       op.mode[0] = 1'b1;
       op.c = {40'h0, $urandom() | 32'hC000_0000};
-      op.b = low40(low40(op.a - phase_fix(SOF_LATENCY, op.code)) - low40(limit_cases[i] + op.c));
+      op.b = low40(low40(op.a - sof_fix(op)) - low40(limit_cases[i] + op.c));
       single(JOB_PORT2, op);
     end
 
