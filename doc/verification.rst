@@ -112,7 +112,12 @@ drives the monitor and the servo directly. It releases reset with the servo
 enabled and reaches the two drops that the datagram engine keeps out of the
 block. The port latch test with spacing errors also covers a datagram arm lost
 in the clock of a start of frame, and a start of frame in the clock of the
-last frame result while a port capture waits. Several
+last frame result while a port capture waits. The port latch and sequencer
+testbenches convert starts of frame at both speeds with every code from 0 to
+31. The port latch testbench also runs mixed speeds with matching and stale
+forwarding tags, and follows ``CODE_RANGE``, ``SPEED_CHANGED`` and the speed
+interrupt clock by clock in a model of its own. Entries with ``GBE_EN`` = 0
+drive the same speed bits and expect them to be ignored. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
 does not fail the run.
@@ -156,8 +161,8 @@ exhaustive check of the SYNC placement rule.
        reachable
      - Cover, 12
    * - Sequencer ``prove``
-     - For every source, with requests in any clock and one open job each:
-       the last result of every request comes within 40 clocks of it
+     - For every source, with requests in any clock, one open job each and
+       every operand free, the speed bit included: the last result of every request comes within 40 clocks of it
        (``a_budget``), grants go only to requesters, one at a time and never
        in reset (``a_gnt_req``, ``a_gnt_one``, ``a_gnt_reset``), no source
        with a job open is granted again (``a_gnt_fresh``), and no result

@@ -5,6 +5,9 @@ rtl/odc_regs.sv
 rtl/odc_seq_pkg.sv
 rtl/odc_seq_table.sv
 rtl/odc_seq.sv
+rtl/odc_port_slot.sv
+rtl/odc_port_speed.sv
+rtl/odc_port_regs.sv
 rtl/odc_port_latch.sv
 rtl/odc_dgram.sv
 rtl/odc_sync_place.sv

@@ -2,104 +2,136 @@
 
 module odc_port_latch
   import odc_pkg::*;
+  import odc_seq_pkg::*;
 #(
     parameter int          NUM_PORTS    = 4,
     parameter bit          LOOP_DIFF_EN = 1'b1,
+    parameter bit          GBE_EN       = 1'b1,
     parameter logic [31:0] FWD_DEFAULT  = 32'h0000_0000
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic      [      MAX_PORTS-1:0]      i_sof_valid,
-    input  logic      [      MAX_PORTS-1:0][3:0] i_sof_phase,
-    input  systime_t                             i_time,
-    input  logic                                 i_step,
-    input  logic      [               31:0]      i_delay,
-    input  logic      [               63:0]      i_offset,
-    input  reg_req_t                             i_reg_req,
-    output reg_rsp_t                             o_reg_rsp,
-    output logic      [JOB_PORT3:JOB_FRAME]      o_seq_req,
-    input  logic      [JOB_PORT3:JOB_FRAME]      i_seq_gnt,
-    output seq_opnd_t [JOB_PORT3:JOB_FRAME]      o_seq_opnd,
-    input  seq_res_t                             i_seq_res,
-    output logic                                 o_irq_rx_done
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic      [      MAX_PORTS-1:0]                 i_sof_valid,
+    input  logic      [      MAX_PORTS-1:0]                 i_sof_gbe,
+    input  logic      [      MAX_PORTS-1:0][SOF_CODE_W-1:0] i_sof_phase,
+    input  systime_t                                        i_time,
+    input  logic                                            i_step,
+    input  logic      [               31:0]                 i_delay,
+    input  logic      [               63:0]                 i_offset,
+    input  reg_req_t                                        i_reg_req,
+    output reg_rsp_t                                        o_reg_rsp,
+    output logic      [JOB_PORT3:JOB_FRAME]                 o_seq_req,
+    input  logic      [JOB_PORT3:JOB_FRAME]                 i_seq_gnt,
+    output seq_opnd_t [JOB_PORT3:JOB_FRAME]                 o_seq_opnd,
+    input  seq_res_t                                        i_seq_res,
+    output logic                                            o_irq_rx_done,
+    output logic                                            o_irq_speed
 );
 
   localparam int LAST_PORT = MAX_PORTS - 1;
   localparam int FRAME_JOB = int'(JOB_FRAME);
   localparam int PORT_JOB = int'(JOB_PORT1) - 1;
   localparam bit LOOP_BUILT = LOOP_DIFF_EN && NUM_PORTS > 1;
-  localparam logic [11:3] GROUP_ARM = REG_RX_ARM[11:3];
-  localparam logic [11:3] GROUP_RX0 = REG_RX0_LO[11:3];
-  localparam logic [11:3] GROUP_RX12 = REG_RX1[11:3];
-  localparam logic [11:3] GROUP_RX3 = REG_RX3[11:3];
-  localparam logic [11:3] GROUP_LOOP12 = REG_LOOP1[11:3];
-  localparam logic [11:3] GROUP_LOOP3 = REG_LOOP3[11:3];
-  localparam logic [11:3] GROUP_FWD12 = REG_FWD1[11:3];
-  localparam logic [11:3] GROUP_FWD3 = REG_FWD3[11:3];
 
-  // RX_STATUS fields
-  localparam int ST_DONE = 0;
-  localparam int ST_INVALID = 1;
-  localparam int ST_OVERRUN = 2;
-  localparam int ST_ARM_LOST = 3;
-  localparam int ST_VALID = 8;
-  localparam int ST_RANGE = 12;
+  // Code bits kept with a port-0 capture, bit 4 only for gigabit events
+  localparam int KEEP_CODE_W = GBE_EN ? SOF_CODE_W : CODE_W;
 
   // Frame context of port 0
-  logic                           frame_busy_r;
-  logic                           frame_req_r;
-  logic [   TS_W-1:0]             frame_ts_r;
-  logic [        3:0]             frame_code_r;
-  logic                           frame_done_r;
-  logic                           frame_step_r;
-  logic                           frame_bad_r;
+  logic                               frame_busy_r;
+  logic                               frame_req_r;
+  logic [       TS_W-1:0]             frame_ts_r;
+  logic [KEEP_CODE_W-1:0]             frame_code_r;
+  logic                               frame_gbe;
+  logic                               frame_done_r;
+  logic                               frame_step_r;
+  logic                               frame_bad_r;
 
   // Measurement
-  logic                           meas_r;
-  logic                           meas_cur_r;
-  logic                           host_pend_r;
-  logic                           rx0_need_r;
-  logic                           meas_inval_r;
+  logic                               meas_r;
+  logic                               meas_cur_r;
+  logic                               host_pend_r;
+  logic                               rx0_need_r;
+  logic                               meas_inval_r;
 
   // Port 0 result and status
-  logic [   TS_W-1:0]             rx0_r;
-  logic                           st_done_r;
-  logic                           st_invalid_r;
-  logic                           st_overrun_r;
-  logic                           st_arm_lost_r;
-  logic                           st_valid0_r;
-  logic                           irq_done_r;
+  logic [       TS_W-1:0]             rx0_r;
+  logic                               st_done_r;
+  logic                               st_invalid_r;
+  logic                               st_overrun_r;
+  logic                               st_arm_lost_r;
+  logic                               st_valid0_r;
+  logic                               irq_done_r;
 
   // Downstream ports as seen by the shared logic, zero where a port is not built
-  logic [LAST_PORT:1]             port_req;
-  logic [LAST_PORT:1]             port_conv;
-  logic [LAST_PORT:1]             port_need;
-  logic [LAST_PORT:1]             port_drop;
-  logic [LAST_PORT:1]             port_raise;
-  logic [LAST_PORT:1]             port_local;
-  logic [LAST_PORT:1]             port_valid;
-  logic [LAST_PORT:1]             port_range;
-  logic [LAST_PORT:1][TS32_W-1:0] port_rx;
-  logic [LAST_PORT:1][      31:0] port_loop;
-  logic [LAST_PORT:1][      31:0] port_fwd;
+  logic [    LAST_PORT:1]             port_req;
+  logic [    LAST_PORT:1]             port_conv;
+  logic [    LAST_PORT:1]             port_need;
+  logic [    LAST_PORT:1]             port_drop;
+  logic [    LAST_PORT:1]             port_raise;
+  logic [    LAST_PORT:1]             port_local;
+  logic [    LAST_PORT:1]             port_valid;
+  logic [    LAST_PORT:1]             port_range;
+  logic [    LAST_PORT:1][TS32_W-1:0] port_rx;
+  logic [    LAST_PORT:1][      31:0] port_loop;
+  logic [    LAST_PORT:1][      31:0] port_fwd;
+  logic [    LAST_PORT:1]             port_speed;
+  logic [    LAST_PORT:1][       1:0] port_tag;
+  logic [    LAST_PORT:1]             port_mismatch;
 
-  // Reads have no side effects in this unit
-  logic                           unused_read;
-  assign unused_read = i_reg_req.rd;
+  // Gigabit status of port 0 and of every port
+  logic                               speed0;
+  logic                               code_range;
+  logic [  MAX_PORTS-1:0]             speed_changed;
 
-  // Decode register accesses
-  logic [11:3] group;
-  logic        wr_arm;
-  logic        host_arm;
-  logic        dg_arm;
-  logic [31:0] status_clear;
-  assign group    = i_reg_req.addr[11:3];
-  assign wr_arm   = i_reg_req.wr && group == GROUP_ARM && |i_reg_req.wstrb[3:0];
-  assign host_arm = wr_arm && !i_reg_req.dg;
-  assign dg_arm   = wr_arm && i_reg_req.dg;
+  // Register decode and read data
+  logic                               host_arm;
+  logic                               dg_arm;
+  logic                               clear_done;
+  logic                               clear_invalid;
+  logic                               clear_overrun;
+  logic                               clear_arm_lost;
+  logic                               clear_code_range;
+  logic [    LAST_PORT:1]             clear_mismatch;
+  logic [  MAX_PORTS-1:0]             clear_changed;
+  logic [    LAST_PORT:1][       3:0] fwd_strobe;
+  logic [    LAST_PORT:1][      31:0] fwd_data;
+  logic                               tag_write;
+  logic [    LAST_PORT:1][       1:0] tag_data;
 
-  // Unwritten bytes of wdata are zero on the register path
-  assign status_clear = (i_reg_req.wr && group == GROUP_ARM) ? i_reg_req.wdata[63:32] : '0;
+  odc_port_regs u_regs (
+      .i_reg_req         (i_reg_req),
+      .o_reg_rsp         (o_reg_rsp),
+      .o_host_arm        (host_arm),
+      .o_dg_arm          (dg_arm),
+      .o_clear_done      (clear_done),
+      .o_clear_invalid   (clear_invalid),
+      .o_clear_overrun   (clear_overrun),
+      .o_clear_arm_lost  (clear_arm_lost),
+      .o_clear_code_range(clear_code_range),
+      .o_clear_mismatch  (clear_mismatch),
+      .o_clear_changed   (clear_changed),
+      .o_fwd_strobe      (fwd_strobe),
+      .o_fwd_data        (fwd_data),
+      .o_tag_write       (tag_write),
+      .o_tag_data        (tag_data),
+      .i_armed           (meas_r),
+      .i_host_pend       (host_pend_r),
+      .i_done            (st_done_r),
+      .i_invalid         (st_invalid_r),
+      .i_overrun         (st_overrun_r),
+      .i_arm_lost        (st_arm_lost_r),
+      .i_code_range      (code_range),
+      .i_valid           ({port_valid, st_valid0_r}),
+      .i_loop_range      (port_range),
+      .i_speed           ({port_speed, speed0}),
+      .i_mismatch        (port_mismatch),
+      .i_speed_changed   (speed_changed),
+      .i_rx0             (rx0_r),
+      .i_rx              (port_rx),
+      .i_loop            (port_loop),
+      .i_fwd             (port_fwd),
+      .i_tag             (port_tag)
+  );
 
   // Decode sequencer results
   logic            res_frame;
@@ -108,7 +140,7 @@ module odc_port_latch
   logic [TS_W-1:0] res_value;
   assign res_value = i_seq_res.value;
   assign res_frame = i_seq_res.valid && i_seq_res.job == JOB_FRAME;
-  assign res_frame_t0 = res_frame && i_seq_res.sel == 2'd0;
+  assign res_frame_t0 = res_frame && i_seq_res.sel == SEL_FRAME_T0;
   assign res_frame_local = res_frame && i_seq_res.last;
 
   // Take or drop a port-0 start of frame
@@ -200,10 +232,57 @@ module odc_port_latch
   always_ff @(posedge i_clk) begin
     if (sof0_take) begin
       frame_ts_r   <= {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]};
-      frame_code_r <= i_sof_phase[0];
+      frame_code_r <= i_sof_phase[0][KEEP_CODE_W-1:0];
     end else if (res_frame_local) begin
       frame_ts_r <= res_value;
     end
+  end
+
+  // Port-0 speed of the frame and of the measurement
+  if (GBE_EN) begin : g_speed0
+    logic frame_gbe_r;
+    logic speed0_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        frame_gbe_r <= 1'b0;
+        speed0_r    <= 1'b0;
+      end else begin
+        if (sof0_take) frame_gbe_r <= i_sof_gbe[0];
+        if (commit0) speed0_r <= frame_gbe_r;
+        if (start_any) speed0_r <= commit0_arm && frame_gbe_r;
+      end
+    end
+    assign frame_gbe = frame_gbe_r;
+    assign speed0    = speed0_r;
+  end else begin : g_no_speed0
+    assign frame_gbe = 1'b0;
+    assign speed0    = 1'b0;
+  end
+
+  // Code range, speed changes and their interrupt
+  if (GBE_EN) begin : g_speed
+    odc_port_speed #(
+        .NUM_PORTS(NUM_PORTS)
+    ) u_speed (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_sof_valid    (i_sof_valid),
+        .i_sof_gbe      (i_sof_gbe),
+        .i_sof_phase    (i_sof_phase),
+        .i_range_clear  (clear_code_range),
+        .i_changed_clear(clear_changed),
+        .o_code_range   (code_range),
+        .o_speed_changed(speed_changed),
+        .o_irq_speed    (o_irq_speed)
+    );
+  end else begin : g_no_speed
+    logic unused_speed;
+    assign unused_speed = ^{
+        i_sof_gbe, i_sof_phase[0][SOF_CODE_W-1:KEEP_CODE_W], clear_code_range, clear_changed
+    };
+    assign code_range = 1'b0;
+    assign speed_changed = '0;
+    assign o_irq_speed = 1'b0;
   end
 
   // Measurement control
@@ -248,10 +327,10 @@ module odc_port_latch
       st_valid0_r   <= 1'b0;
     end else begin
       // Clear sticky bits written with one
-      if (status_clear[ST_DONE]) st_done_r <= 1'b0;
-      if (status_clear[ST_INVALID]) st_invalid_r <= 1'b0;
-      if (status_clear[ST_OVERRUN]) st_overrun_r <= 1'b0;
-      if (status_clear[ST_ARM_LOST]) st_arm_lost_r <= 1'b0;
+      if (clear_done) st_done_r <= 1'b0;
+      if (clear_invalid) st_invalid_r <= 1'b0;
+      if (clear_overrun) st_overrun_r <= 1'b0;
+      if (clear_arm_lost) st_arm_lost_r <= 1'b0;
 
       // Record errors
       if (sof0_drop || |port_drop) st_overrun_r <= 1'b1;
@@ -294,189 +373,85 @@ module odc_port_latch
   end
 
   // Downstream ports
+  if (NUM_PORTS < 2) begin : g_no_ports
+    logic unused_tag_write;
+    assign unused_tag_write = tag_write;
+  end
+
   for (genvar k = 1; k <= LAST_PORT; k++) begin : g_port
     if (k < NUM_PORTS) begin : g_built
-      logic              win_r;
-      logic              held_r;
-      logic              req_r;
-      logic              conv_r;
-      logic              need_r;
-      logic              valid_r;
-      logic [TS32_W-1:0] raw_r;
-      logic [       3:0] code_r;
-      logic [TS32_W-1:0] rx_r;
-
-      // Decode this port's events and results
-      logic              sof;
-      logic              capture;
-      logic              raise;
-      logic              res_port;
-      logic              res_local;
-      assign sof = i_sof_valid[k] && win_r && !sof0_take;
-      assign capture = sof && !req_r;
-
-      // A port-0 start of frame in the clock of the port-0 result closes the slot, so a
-      // held capture raises its job in that clock instead of waiting one more for t0.
-      assign raise = meas_r && need_r && held_r && (t0_ok || (sof0_take && commit0_res)) &&
-                     !req_r && !conv_r;
-      assign res_port = i_seq_res.valid && i_seq_res.job == job_e'(PORT_JOB + k);
-      assign res_local = res_port && i_seq_res.last;
-
-      // Slot and conversion state
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          win_r  <= 1'b0;
-          held_r <= 1'b0;
-          req_r  <= 1'b0;
-          conv_r <= 1'b0;
-        end else begin
-          if (sof0_take) begin
-            win_r  <= 1'b1;
-            held_r <= 1'b0;
-          end
-          if (sof) win_r <= 1'b0;
-          if (capture) held_r <= 1'b1;
-          if (raise) begin
-            req_r  <= 1'b1;
-            held_r <= 1'b0;
-          end
-          if (req_r && i_seq_gnt[PORT_JOB+k]) begin
-            req_r  <= 1'b0;
-            conv_r <= 1'b1;
-          end
-          if (res_local) conv_r <= 1'b0;
-        end
-      end
-
-      // Capture data, qualified by held_r and req_r
-      always_ff @(posedge i_clk) begin
-        if (capture) begin
-          raw_r  <= {i_time.ns[31:0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
-          code_r <= i_sof_phase[k];
-        end
-      end
-
-      // Measurement of this port
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          need_r  <= 1'b0;
-          valid_r <= 1'b0;
-          rx_r    <= '0;
-        end else begin
-          if (sof0_take || raise) need_r <= 1'b0;
-          if (res_local) begin
-            rx_r    <= res_value[TS32_W-1:0];
-            valid_r <= 1'b1;
-          end
-          if (start_any) begin
-            need_r  <= 1'b1;
-            valid_r <= 1'b0;
-          end
-        end
-      end
-
-      // Loop difference and forwarding constant
-      if (LOOP_DIFF_EN) begin : g_loop
-        logic [31:0] loop_r;
-        logic [31:0] fwd_r;
-        logic        range_r;
-        logic        res_loop;
-        logic [ 3:0] fwd_strobe;
-        logic [31:0] fwd_data;
-        assign res_loop = res_port && i_seq_res.sel == 2'd1;
-
-        // FWD1 and FWD3 are low words of their groups, FWD2 the high word
-        if (k == 2) begin : g_high
-          assign fwd_strobe = (i_reg_req.wr && group == GROUP_FWD12) ? i_reg_req.wstrb[7:4] : '0;
-          assign fwd_data   = i_reg_req.wdata[63:32];
-        end else begin : g_low
-          assign fwd_strobe = (i_reg_req.wr && group == (k == 1 ? GROUP_FWD12 : GROUP_FWD3)) ?
-                              i_reg_req.wstrb[3:0] : '0;
-          assign fwd_data = i_reg_req.wdata[31:0];
-        end
-
-        always_ff @(posedge i_clk) begin
-          if (!i_rst_n) begin
-            loop_r  <= '0;
-            range_r <= 1'b0;
-            fwd_r   <= FWD_DEFAULT;
-          end else begin
-            // Saturate the signed difference to {ns[23:0], frac[7:0]}
-            if (res_loop) begin
-              if (!i_seq_res.flag[0]) loop_r <= res_value[31:0];
-              else if (res_value[TS_W-1]) loop_r <= 32'h8000_0000;
-              else loop_r <= 32'h7FFF_FFFF;
-              range_r <= i_seq_res.flag[0];
-            end
-            if (start_any) range_r <= 1'b0;
-            for (int b = 0; b < 4; b++) begin
-              if (fwd_strobe[b]) fwd_r[8*b+:8] <= fwd_data[8*b+:8];
-            end
-          end
-        end
-
-        assign port_loop[k]  = loop_r;
-        assign port_fwd[k]   = fwd_r;
-        assign port_range[k] = range_r;
-      end else begin : g_no_loop
-        assign port_loop[k]  = '0;
-        assign port_fwd[k]   = '0;
-        assign port_range[k] = 1'b0;
-      end
-
-      // Request and operands
-      seq_opnd_t opnd;
-      always_comb begin
-        opnd = '0;
-        opnd.a = {{(TS_W - TS32_W) {1'b0}}, raw_r};
-        opnd.code = code_r;
-        opnd.d = {i_offset, {TS_FRAC_W{1'b0}}};
-        if (LOOP_DIFF_EN) begin
-          opnd.b = {{(TS_W - TS32_W) {1'b0}}, meas_t0};
-          opnd.c = {{(TS_W - 32) {1'b0}}, port_fwd[k]};
-          opnd.mode = 2'b01;
-        end
-      end
-      assign o_seq_req[PORT_JOB+k]  = req_r;
-      assign o_seq_opnd[PORT_JOB+k] = opnd;
-
-      assign port_req[k]   = req_r;
-      assign port_conv[k]  = conv_r;
-      assign port_need[k]  = need_r;
-      assign port_drop[k]  = sof && req_r;
-      assign port_raise[k] = raise;
-      assign port_local[k] = res_local;
-      assign port_valid[k] = valid_r;
-      assign port_rx[k]    = rx_r;
-
-`ifndef SYNTHESIS
-      // One job at a time, raw time held until the grant
-      a_port_req_held :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_r && !i_seq_gnt[PORT_JOB+k] |=> req_r);
-      a_port_raw_stable :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |=> $stable(
-          raw_r
-      ) || !req_r);
-      a_port_one_job :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r && conv_r));
-`endif
+      odc_port_slot #(
+          .JOB         (job_e'(PORT_JOB + k)),
+          .LOOP_DIFF_EN(LOOP_DIFF_EN),
+          .GBE_EN      (GBE_EN),
+          .FWD_DEFAULT (FWD_DEFAULT)
+      ) u_slot (
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_sof_valid     (i_sof_valid[k]),
+          .i_sof_gbe       (i_sof_gbe[k]),
+          .i_sof_phase     (i_sof_phase[k]),
+          .i_time          (i_time),
+          .i_sof0_take     (sof0_take),
+          .i_commit0_res   (commit0_res),
+          .i_meas          (meas_r),
+          .i_start         (start_any),
+          .i_t0_ok         (t0_ok),
+          .i_meas_t0       (meas_t0),
+          .i_meas_speed0   (speed0),
+          .i_offset        (i_offset),
+          .i_fwd_strobe    (fwd_strobe[k]),
+          .i_fwd_data      (fwd_data[k]),
+          .i_tag_write     (tag_write),
+          .i_tag_data      (tag_data[k]),
+          .i_mismatch_clear(clear_mismatch[k]),
+          .o_seq_req       (o_seq_req[PORT_JOB+k]),
+          .i_seq_gnt       (i_seq_gnt[PORT_JOB+k]),
+          .o_seq_opnd      (o_seq_opnd[PORT_JOB+k]),
+          .i_seq_res       (i_seq_res),
+          .o_req           (port_req[k]),
+          .o_conv          (port_conv[k]),
+          .o_need          (port_need[k]),
+          .o_drop          (port_drop[k]),
+          .o_raise         (port_raise[k]),
+          .o_local         (port_local[k]),
+          .o_valid         (port_valid[k]),
+          .o_range         (port_range[k]),
+          .o_rx            (port_rx[k]),
+          .o_loop          (port_loop[k]),
+          .o_fwd           (port_fwd[k]),
+          .o_speed         (port_speed[k]),
+          .o_tag           (port_tag[k]),
+          .o_mismatch      (port_mismatch[k])
+      );
     end else begin : g_absent
       logic unused_port;
-      assign unused_port = ^{i_sof_valid[k], i_sof_phase[k], i_seq_gnt[PORT_JOB+k]};
-      assign o_seq_req[PORT_JOB+k]  = 1'b0;
+      assign unused_port = ^{
+          i_sof_valid[k],
+          i_sof_gbe[k],
+          i_sof_phase[k],
+          i_seq_gnt[PORT_JOB+k],
+          fwd_strobe[k],
+          fwd_data[k],
+          tag_data[k],
+          clear_mismatch[k]
+      };
+      assign o_seq_req[PORT_JOB+k] = 1'b0;
       assign o_seq_opnd[PORT_JOB+k] = '0;
-      assign port_req[k]            = 1'b0;
-      assign port_conv[k]           = 1'b0;
-      assign port_need[k]           = 1'b0;
-      assign port_drop[k]           = 1'b0;
-      assign port_raise[k]          = 1'b0;
-      assign port_local[k]          = 1'b0;
-      assign port_valid[k]          = 1'b0;
-      assign port_range[k]          = 1'b0;
-      assign port_rx[k]             = '0;
-      assign port_loop[k]           = '0;
-      assign port_fwd[k]            = '0;
+      assign port_req[k] = 1'b0;
+      assign port_conv[k] = 1'b0;
+      assign port_need[k] = 1'b0;
+      assign port_drop[k] = 1'b0;
+      assign port_raise[k] = 1'b0;
+      assign port_local[k] = 1'b0;
+      assign port_valid[k] = 1'b0;
+      assign port_range[k] = 1'b0;
+      assign port_rx[k] = '0;
+      assign port_loop[k] = '0;
+      assign port_fwd[k] = '0;
+      assign port_speed[k] = 1'b0;
+      assign port_tag[k] = '0;
+      assign port_mismatch[k] = 1'b0;
     end
   end
 
@@ -485,67 +460,13 @@ module odc_port_latch
   always_comb begin
     frame_opnd = '0;
     frame_opnd.a = frame_ts_r;
-    frame_opnd.code = frame_code_r;
+    frame_opnd.gbe = frame_gbe;
+    frame_opnd.code = SOF_CODE_W'(frame_code_r);
     frame_opnd.b = {{(TS_W - 32) {1'b0}}, i_delay};
     frame_opnd.c = {i_offset, {TS_FRAC_W{1'b0}}};
   end
-  assign o_seq_req[FRAME_JOB]  = frame_req_r;
+  assign o_seq_req[FRAME_JOB] = frame_req_r;
   assign o_seq_opnd[FRAME_JOB] = frame_opnd;
-
-  // Register read data
-  logic [31:0] arm_word;
-  logic [31:0] status_word;
-  logic [31:0] frac_word;
-  always_comb begin
-    arm_word = {30'b0, host_pend_r, meas_r};
-    status_word = '0;
-    status_word[ST_DONE] = st_done_r;
-    status_word[ST_INVALID] = st_invalid_r;
-    status_word[ST_OVERRUN] = st_overrun_r;
-    status_word[ST_ARM_LOST] = st_arm_lost_r;
-    status_word[ST_VALID+:MAX_PORTS] = {port_valid, st_valid0_r};
-    status_word[ST_RANGE+1+:LAST_PORT] = port_range;
-    frac_word = {port_rx[3][7:0], port_rx[2][7:0], port_rx[1][7:0], rx0_r[7:0]};
-  end
-
-  always_comb begin
-    o_reg_rsp = '0;
-    case (group)
-      GROUP_ARM: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {status_word, arm_word};
-      end
-      GROUP_RX0: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = rx0_r[TS_W-1:TS_FRAC_W];
-      end
-      GROUP_RX12: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {port_rx[2][TS32_W-1:TS_FRAC_W], port_rx[1][TS32_W-1:TS_FRAC_W]};
-      end
-      GROUP_RX3: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {frac_word, port_rx[3][TS32_W-1:TS_FRAC_W]};
-      end
-      GROUP_LOOP12: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {port_loop[2], port_loop[1]};
-      end
-      GROUP_LOOP3: begin
-        o_reg_rsp.hit   = !i_reg_req.addr[2];
-        o_reg_rsp.rdata = {32'b0, port_loop[3]};
-      end
-      GROUP_FWD12: begin
-        o_reg_rsp.hit   = 1'b1;
-        o_reg_rsp.rdata = {port_fwd[2], port_fwd[1]};
-      end
-      GROUP_FWD3: begin
-        o_reg_rsp.hit   = !i_reg_req.addr[2];
-        o_reg_rsp.rdata = {32'b0, port_fwd[3]};
-      end
-      default: o_reg_rsp = '0;
-    endcase
-  end
 
   assign o_irq_rx_done = irq_done_r;
 
@@ -573,11 +494,23 @@ module odc_port_latch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_sof_valid[0] |=> !i_sof_valid[0] [* (2 * SEQ_BUDGET - 1)]);
 
-  // Port jobs read t0 after their grant, so it holds while one is open
+  // Port jobs read t0 and the port-0 speed after their grant, so both hold
+  // while one is open
   if (LOOP_BUILT) begin : g_t0_checks
     a_meas_t0_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |port_req || |(port_conv & ~port_local) |=> $stable(meas_t0));
+      |port_req || |(port_conv & ~port_local) |=> $stable(
+        meas_t0
+    ) && $stable(
+        speed0
+    ));
+  end
+
+  // Nothing of the gigabit ports without them
+  if (!GBE_EN) begin : g_no_gbe_checks
+    a_no_gbe_status :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {port_speed, speed0, port_mismatch, speed_changed, port_tag, code_range} == '0);
   end
 
   // Completion pulses once per measurement

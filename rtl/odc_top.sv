@@ -115,7 +115,9 @@ module odc_top
   );
 
   // Arithmetic sequencer
-  odc_seq u_seq (
+  odc_seq #(
+      .GBE_EN(GBE_EN)
+  ) u_seq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_req  (seq_req),
@@ -124,22 +126,17 @@ module odc_top
       .o_res  (seq_res)
   );
 
-  // Gigabit ports not yet wired
-  logic [MAX_PORTS-1:0][CODE_W-1:0] sof_phase_fast;
-  for (genvar port = 0; port < MAX_PORTS; port++) begin : g_sof_phase
-    assign sof_phase_fast[port] = i_sof_phase[port][CODE_W-1:0];
-  end
-  assign irq_event[IRQ_SPEED] = 1'b0;
-
   // Port receive latches
   odc_port_latch #(
       .NUM_PORTS   (NUM_PORTS),
-      .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .LOOP_DIFF_EN(LOOP_DIFF_EN),
+      .GBE_EN      (GBE_EN)
   ) u_port_latch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sof_valid  (i_sof_valid),
-      .i_sof_phase  (sof_phase_fast),
+      .i_sof_gbe    (i_sof_gbe),
+      .i_sof_phase  (i_sof_phase),
       .i_time       (sys_time),
       .i_step       (time_step),
       .i_delay      (delay),
@@ -150,7 +147,8 @@ module odc_top
       .i_seq_gnt    (seq_gnt[JOB_PORT3:JOB_FRAME]),
       .o_seq_opnd   (seq_opnd[JOB_PORT3:JOB_FRAME]),
       .i_seq_res    (seq_res),
-      .o_irq_rx_done(irq_event[IRQ_RX_DONE])
+      .o_irq_rx_done(irq_event[IRQ_RX_DONE]),
+      .o_irq_speed  (irq_event[IRQ_SPEED])
   );
 
   // Time-datagram engine

@@ -4,14 +4,15 @@ module tb_port_latch
   import odc_pkg::*;
 #(
     parameter int NUM_PORTS    = 4,
-    parameter bit LOOP_DIFF_EN = 1'b1
+    parameter bit LOOP_DIFF_EN = 1'b1,
+    parameter bit GBE_EN       = 1'b1
 );
 
   localparam int LAST_PORT = MAX_PORTS - 1;
   localparam int WATCHDOG = 400_000;
   localparam int FIRST_JOB = int'(JOB_FRAME);
   localparam int SOURCES = int'(JOB_PORT3) - int'(JOB_FRAME) + 1;
-  localparam logic [TS_W-1:0] SOF_BASE = TS_W'(SOF_LATENCY * TICK_TS + HALF_STEP_TS);
+  localparam bit TAGS_BUILT = LOOP_DIFF_EN && GBE_EN;
 
   // Clock and reset
   logic i_clk = 1'b0;
@@ -20,7 +21,8 @@ module tb_port_latch
 
   // Unit ports
   logic      [      MAX_PORTS-1:0]      sof_valid;
-  logic      [      MAX_PORTS-1:0][3:0] sof_phase;
+  logic      [      MAX_PORTS-1:0]      sof_gbe;
+  logic      [      MAX_PORTS-1:0][4:0] sof_phase;
   systime_t                             sys_time;
   logic                                 step;
   logic      [               31:0]      delay;
@@ -32,14 +34,17 @@ module tb_port_latch
   seq_opnd_t [JOB_PORT3:JOB_FRAME]      seq_opnd;
   seq_res_t                             seq_res;
   logic                                 irq_rx_done;
+  logic                                 irq_speed;
 
   odc_port_latch #(
       .NUM_PORTS   (NUM_PORTS),
-      .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .LOOP_DIFF_EN(LOOP_DIFF_EN),
+      .GBE_EN      (GBE_EN)
   ) dut (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sof_valid  (sof_valid),
+      .i_sof_gbe    (sof_gbe),
       .i_sof_phase  (sof_phase),
       .i_time       (sys_time),
       .i_step       (step),
@@ -51,7 +56,8 @@ module tb_port_latch
       .i_seq_gnt    (seq_gnt),
       .o_seq_opnd   (seq_opnd),
       .i_seq_res    (seq_res),
-      .o_irq_rx_done(irq_rx_done)
+      .o_irq_rx_done(irq_rx_done),
+      .o_irq_speed  (irq_speed)
   );
 
   // Results
@@ -95,8 +101,13 @@ module tb_port_latch
   int   seq_sel = 0;
   int   job_count      [NUM_JOBS];
 
-  function automatic ts_t conv_ts(input ts_t raw, input logic [3:0] code);
-    return raw - (SOF_BASE + TS_W'(FINE_STEP_TS) * TS_W'(code));
+  // Start-of-frame correction in 2^-8 ns: 3 ticks of 480 plus 30 per code and
+  // a half step at 100 Mb/s, 4 ticks plus 16 per code up to 29 and a half step at 1 Gb/s
+  function automatic ts_t conv_ts(input ts_t raw, input logic [4:0] code, input bit gbe);
+    int correction;
+    if (gbe) correction = 4 * 480 + 16 * (code > 29 ? 29 : int'(code)) + 8;
+    else correction = 3 * 480 + 30 * int'(code[3:0]) + 15;
+    return raw - ts_t'(correction);
   endfunction
 
   function automatic logic out_of_range(input ts_t value);
@@ -132,11 +143,11 @@ module tb_port_latch
           seq_has  = '{1'b1, 1'b1, 1'b1};
           seq_flag = '{1'b0, 1'b0, 1'b0};
           if (seq_job == int'(JOB_FRAME)) begin
-            t = conv_ts(op.a, op.code);
+            t = conv_ts(op.a, op.code, op.gbe);
             seq_val = '{t, t - op.b, t - op.c};
           end else begin
             ts_t loop;
-            t = {32'b0, 40'(conv_ts(op.a, op.code))};
+            t = {32'b0, 40'(conv_ts(op.a, op.code, op.gbe))};
             loop = {32'b0, 40'(t - op.b)} - op.c;
             seq_val = '{t, loop, {32'b0, 40'(t - op.d)}};
             seq_flag[1] = out_of_range(loop);
@@ -166,6 +177,18 @@ module tb_port_latch
     end
   end
 
+  // Expected gigabit status, kept by the model further down
+  bit       m_known              [MAX_PORTS];
+  bit       m_speed              [MAX_PORTS];
+  bit       m_range_next;
+  bit [3:0] m_changed_next;
+  bit       m_range;
+  bit [3:0] m_changed;
+  bit       snap_range;
+  bit [3:0] snap_changed;
+  int       speed_irqs = 0;
+  int       speed_irq_errors = 0;
+
   // Register path driver, one access per clock like the host interface
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, input bit dg);
     @(negedge i_clk);
@@ -191,7 +214,9 @@ module tb_port_latch
     reg_req.addr = addr[11:2];
     @(posedge i_clk);
     data = addr[2] ? reg_rsp.rdata[63:32] : reg_rsp.rdata[31:0];
-    hit  = reg_rsp.hit;
+    hit = reg_rsp.hit;
+    snap_range = m_range;
+    snap_changed = m_changed;
     @(negedge i_clk);
     reg_req = '0;
   endtask
@@ -200,21 +225,95 @@ module tb_port_latch
   int irq_count = 0;
   always @(posedge i_clk) if (i_rst_n && irq_rx_done) irq_count++;
 
+  // Model of CODE_RANGE, SPEED_CHANGED and the speed interrupt. An event in
+  // clock s raises the interrupt in s + 1 and reads as set from s + 2.
+
+  always @(posedge i_clk) begin
+    bit       range_now;
+    bit [3:0] changed_now;
+    bit       clear_range;
+    bit [3:0] clear_changed;
+    bit       g;
+    if (!i_rst_n) begin
+      m_known = '{default: 0};
+      m_speed = '{default: 0};
+      m_range_next   <= 1'b0;
+      m_changed_next <= '0;
+      m_range        <= 1'b0;
+      m_changed      <= '0;
+    end else begin
+      if (irq_speed != (m_changed_next != '0)) begin
+        speed_irq_errors++;
+        $error("FAIL: speed interrupt %0d, expected %0d", irq_speed, m_changed_next != '0);
+      end
+      if (irq_speed) speed_irqs++;
+      range_now   = 1'b0;
+      changed_now = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (sof_valid[p]) begin
+          g = GBE_EN && sof_gbe[p];
+          if (g && sof_phase[p] >= 5'd30) range_now = 1'b1;
+          if (m_known[p] && m_speed[p] != g) changed_now[p] = 1'b1;
+          m_known[p] = 1'b1;
+          m_speed[p] = g;
+        end
+      end
+      clear_range   = 1'b0;
+      clear_changed = '0;
+      if (reg_req.wr && reg_req.addr[11:3] == REG_RX_ARM[11:3]) begin
+        clear_range   = reg_req.wdata[32+4];
+        clear_changed = reg_req.wdata[32+24+:4];
+      end
+      m_range_next <= range_now;
+      m_changed_next <= changed_now;
+      m_range <= (m_range && !clear_range) || m_range_next;
+      m_changed <= (m_changed & ~clear_changed) | m_changed_next;
+    end
+  end
+
   // Expected values of one frame
   typedef struct {
     ts_t         raw0;
-    logic [3:0]  code0;
+    logic [4:0]  code0;
+    bit          gbe0;
     logic [39:0] rawk[1:3];
-    logic [3:0]  codek[1:3];
+    logic [4:0]  codek[1:3];
+    bit          gbek[1:3];
     bit          got[1:3];
     logic [63:0] offset;
   } frame_t;
 
   frame_t        cur;
-  logic   [31:0] fwd [1:3];
+  logic   [31:0] fwd            [      1:3];
+
+  // Forwarding tags as written, and LOOP values as last read
+  logic   [ 1:0] fwd_tag        [      1:3];
+  logic   [31:0] loop_seen      [      1:3];
+
+  // Speeds of the stimulus: 0 all 100 Mb/s, 1 all 1 Gb/s, 2 random, 3 from port_gbe
+  int            speed_mode = 0;
+  bit            port_gbe       [MAX_PORTS];
+
+  function automatic bit pick_speed(input int p);
+    case (speed_mode)
+      1: return 1'b1;
+      2: return 1'($urandom_range(0, 1));
+      3: return port_gbe[p];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Codes 30 and 31 one time in eight at either speed, unless a code is forced
+  int force_code = -1;
+
+  function automatic logic [4:0] pick_code();
+    if (force_code >= 0) return 5'(force_code);
+    if ($urandom_range(0, 7) == 0) return 5'($urandom_range(30, 31));
+    return 5'($urandom_range(0, 31));
+  endfunction
 
   // Port-k returns scheduled as clock offsets from the port-0 start of frame
-  int            ret [1:3];
+  int ret[1:3];
 
   // Run one frame of LEN clocks with an optional arm at ARM_AT (kind 1 datagram, 2 host)
   task automatic run_frame(input int len, input int arm_kind, input int arm_at,
@@ -230,18 +329,22 @@ module tb_port_latch
       step_now  = (c == step_at);
       if (c == 0) begin
         sof_valid[0] = 1'b1;
-        sof_phase[0] = 4'($urandom_range(0, 15));
+        sof_phase[0] = pick_code();
+        sof_gbe[0] = pick_speed(0);
         cur.raw0 = {sys_time.ns, sys_time.frac[31:24]};
         cur.code0 = sof_phase[0];
+        cur.gbe0 = GBE_EN && sof_gbe[0];
       end
       if (c == extra_sof0_at) sof_valid[0] = 1'b1;
       for (int k = 1; k <= LAST_PORT; k++) begin
         if (c == ret[k] && c > 0) begin
           sof_valid[k] = 1'b1;
-          sof_phase[k] = 4'($urandom_range(0, 15));
+          sof_phase[k] = pick_code();
+          sof_gbe[k]   = pick_speed(k);
           if (k < NUM_PORTS) begin
             cur.rawk[k]  = {sys_time.ns[31:0], sys_time.frac[31:24]};
             cur.codek[k] = sof_phase[k];
+            cur.gbek[k]  = GBE_EN && sof_gbe[k];
             cur.got[k]   = 1'b1;
           end
         end
@@ -274,9 +377,13 @@ module tb_port_latch
     ts_t local0;
     ts_t t0;
     logic [3:0] valid;
-    local0 = conv_ts(f.raw0, f.code0) - {f.offset, 8'h00};
-    t0 = conv_ts(f.raw0, f.code0);
+    logic [3:0] speed;
+    logic [3:1] mismatch;
+    local0 = conv_ts(f.raw0, f.code0, f.gbe0) - {f.offset, 8'h00};
+    t0 = conv_ts(f.raw0, f.code0, f.gbe0);
     valid = 4'b0001;
+    speed = {3'b000, f.gbe0};
+    mismatch = '0;
     reg_read(REG_RX0_LO, data, hit);
     check(hit && data == local0[39:8], $sformatf("%s RX0_LO %h expected %h", tag, data, local0[39:8]
           ));
@@ -292,7 +399,8 @@ module tb_port_latch
         logic [39:0] span;
         longint d;
         logic [31:0] loop;
-        tk = 40'(conv_ts({32'b0, f.rawk[k]}, f.codek[k]));
+        bit matched;
+        tk = 40'(conv_ts({32'b0, f.rawk[k]}, f.codek[k], f.gbek[k]));
         localk = tk - 40'({f.offset, 8'h00});
         span = tk - t0[39:0];
         d = longint'(span) - longint'(fwd[k]);
@@ -300,6 +408,9 @@ module tb_port_latch
         else if (d < -64'sh8000_0000) loop = 32'h8000_0000;
         else loop = 32'(d);
         valid[k] = 1'b1;
+        speed[k] = f.gbek[k];
+        matched = !TAGS_BUILT || {f.gbek[k], f.gbe0} == fwd_tag[k];
+        mismatch[k] = !matched;
         reg_read(12'(REG_RX1 + 4 * (k - 1)), data, hit);
         check(data == localk[39:8], $sformatf("%s RX%0d %h expected %h", tag, k, data, localk[39:8]
               ));
@@ -307,10 +418,12 @@ module tb_port_latch
         check(data[8*k+:8] == localk[7:0], $sformatf(
               "%s RX_FRAC%0d %h expected %h", tag, k, data[8*k+:8], localk[7:0]));
         if (LOOP_DIFF_EN) begin
+          // A tag that differs from the speeds leaves LOOP as it was
+          if (!matched) loop = loop_seen[k];
           reg_read(12'(REG_LOOP1 + 4 * (k - 1)), data, hit);
           check(data == loop, $sformatf("%s LOOP%0d %h expected %h", tag, k, data, loop));
           reg_read(REG_RX_STATUS, data, hit);
-          check(data[12+k] == (loop != 32'(d)), $sformatf("%s LOOP_RANGE%0d", tag, k));
+          check(data[12+k] == (matched && loop != 32'(d)), $sformatf("%s LOOP_RANGE%0d", tag, k));
         end
       end
     end
@@ -318,8 +431,44 @@ module tb_port_latch
     check(data[0] == 1'b1, $sformatf("%s DONE set", tag));
     check(data[1] == expect_invalid, $sformatf("%s INVALID is %0d", tag, data[1]));
     check(data[11:8] == valid, $sformatf("%s VALID %b expected %b", tag, data[11:8], valid));
+    check(data[19:16] == speed, $sformatf("%s SPEED %b expected %b", tag, data[19:16], speed));
+    check(data[23:21] == mismatch, $sformatf(
+          "%s TAG_MISMATCH %b expected %b", tag, data[23:21], mismatch));
+    check(data[4] == snap_range, $sformatf("%s CODE_RANGE %b expected %b", tag, data[4], snap_range
+          ));
+    check(data[27:24] == snap_changed, $sformatf(
+          "%s SPEED_CHANGED %b expected %b", tag, data[27:24], snap_changed));
+    check(data[31:28] == '0 && data[20] == 1'b0 && data[7:5] == '0, $sformatf(
+          "%s reserved RX_STATUS bits %h", tag, data));
     reg_read(REG_RX_ARM, data, hit);
     check(data[0] == 1'b0, $sformatf("%s ARMED clear after completion", tag));
+
+    // Clear the sticky gigabit bits for the next measurement
+    reg_write(REG_RX_STATUS, 32'h0FE0_0010, 1'b0);
+    refresh_loops();
+  endtask
+
+  // Read back the LOOP registers that a mismatched tag must leave alone
+  task automatic refresh_loops();
+    logic [31:0] data;
+    bit hit;
+    for (int k = 1; k <= 3; k++) begin
+      reg_read(12'(REG_LOOP1 + 4 * (k - 1)), data, hit);
+      loop_seen[k] = data;
+    end
+  endtask
+
+  // Write FWD_SPEED and keep the tags it should hold
+  task automatic write_tags(input logic [5:0] bits);
+    logic [31:0] data;
+    bit hit;
+    reg_write(REG_FWD_SPEED, 32'hFFFF_FFC0 | 32'(bits), 1'b0);
+    for (int k = 1; k <= 3; k++) begin
+      fwd_tag[k] = (TAGS_BUILT && k < NUM_PORTS) ? bits[2*k-2+:2] : 2'b00;
+    end
+    reg_read(REG_FWD_SPEED, data, hit);
+    check(hit && data == {26'b0, fwd_tag[3], fwd_tag[2], fwd_tag[1]}, $sformatf(
+          "FWD_SPEED reads %h after writing %h", data, bits));
   endtask
 
   task automatic set_returns(input int r1, input int r2, input int r3);
@@ -336,14 +485,19 @@ module tb_port_latch
     int irq_before;
 
     sof_valid = '0;
+    sof_gbe = '0;
     sof_phase = '0;
     reg_req = '0;
+    fwd_tag = '{default: '0};
+    loop_seen = '{default: '0};
+    port_gbe = '{default: 0};
     sys_time = '{ns: 64'h0000_0012_3456_7000, frac: 32'h1234_5678};
     step = 1'b0;
     delay = 32'h0000_1234;
     offset = 64'hFFFF_FFF0_0000_1000;
     for (int k = 1; k <= 3; k++) fwd[k] = '0;
-    $display("tb_port_latch: NUM_PORTS=%0d LOOP_DIFF_EN=%0d", NUM_PORTS, LOOP_DIFF_EN);
+    $display("tb_port_latch: NUM_PORTS=%0d LOOP_DIFF_EN=%0d GBE_EN=%0d", NUM_PORTS, LOOP_DIFF_EN,
+             GBE_EN);
 
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -353,8 +507,8 @@ module tb_port_latch
     check(hit && data == 32'h0, "RX_STATUS zero after reset");
     reg_read(12'h12C, data, hit);
     check(!hit && data == 0, "0x12C unmapped");
-    reg_read(12'h13C, data, hit);
-    check(!hit, "0x13C unmapped");
+    reg_read(REG_FWD_SPEED, data, hit);
+    check(hit && data == 32'h0, "FWD_SPEED mapped and zero after reset");
 
     // Forwarding constants
     $display("test: forwarding constants");
@@ -479,7 +633,8 @@ module tb_port_latch
       check(data[0] == 1'b1, "measurement with a busy slot completes");
       reg_write(REG_RX_STATUS, 32'h4, 1'b0);
       reg_read(REG_RX_STATUS, data, hit);
-      check(data[3:0] == 4'b0001, $sformatf("writing one clears OVERRUN alone, RX_STATUS %b", data[3:0]));
+      check(data[3:0] == 4'b0001, $sformatf(
+            "writing one clears OVERRUN alone, RX_STATUS %b", data[3:0]));
     end
 
     // Host arm while a measurement waits for a silent port
@@ -612,7 +767,7 @@ module tb_port_latch
       cur.codek[1] = sof_phase[1];
       cur.got[1] = 1'b1;
       @(negedge i_clk);
-      sof_valid = '0;
+      sof_valid  = '0;
       grant_hold = 0;
       while (!(seq_res.valid && seq_res.job == JOB_FRAME && seq_res.last)) @(negedge i_clk);
       sof_valid[0] = 1'b1;
@@ -625,11 +780,88 @@ module tb_port_latch
     $asserton(0, dut.a_sof0_spacing);
 `endif
 
+    // Every port at 1 Gb/s with matching tags
+    $display("test: gigabit ports with matching tags");
+    write_tags(6'b11_11_11);
+    speed_mode = 1;
+    set_returns(60, 90, 130);
+    run_frame(300, 1, 50);
+    measured = cur;
+    run_frame(100, 0, 0);
+    check_meas(measured, "gbe-all");
+
+    // Mixed speeds, first with the tags of the pairs, then with stale tags
+    $display("test: mixed speeds with matching and stale tags");
+    port_gbe   = '{1'b1, 1'b0, 1'b1, 1'b0};
+    speed_mode = 3;
+    write_tags(6'b01_11_01);
+    set_returns(45, 70, 95);
+    run_frame(300, 1, 50);
+    measured = cur;
+    run_frame(100, 0, 0);
+    check_meas(measured, "mixed-match");
+    write_tags(6'b10_00_11);
+    set_returns(45, 70, 95);
+    run_frame(300, 1, 50);
+    measured = cur;
+    run_frame(100, 0, 0);
+    check_meas(measured, "mixed-stale");
+
+    // Codes past the last tap at both speeds
+    $display("test: codes 30 and 31");
+    for (int code = 30; code <= 31; code++) begin
+      for (int gbe = 0; gbe <= 1; gbe++) begin
+        speed_mode = gbe;
+        write_tags(gbe ? 6'b11_11_11 : 6'b00_00_00);
+        force_code = code;
+        set_returns(35, 55, 75);
+        run_frame(300, 1, 50);
+        measured   = cur;
+        force_code = -1;
+        run_frame(100, 0, 0);
+        check_meas(measured, $sformatf("code-%0d-gbe-%0d", code, gbe));
+      end
+    end
+
+    // Speed changes between frames, the first after reset only recorded
+    $display("test: speed changes");
+    irq_before = speed_irqs;
+    speed_mode = 0;
+    set_returns(40, 60, 80);
+    run_frame(200, 0, 0);
+    speed_mode = 1;
+    run_frame(200, 0, 0);
+    speed_mode = 0;
+    write_tags(6'b00_00_00);
+    run_frame(200, 1, 50);
+    measured = cur;
+    run_frame(100, 0, 0);
+    check_meas(measured, "speed-change");
+    reg_read(REG_RX_STATUS, data, hit);
+    check(data[27:24] == '0, "SPEED_CHANGED clear by writing one");
+    check(speed_irqs > irq_before == GBE_EN, $sformatf(
+          "%0d speed interrupts with GBE_EN=%0d", speed_irqs - irq_before, GBE_EN));
+    port_gbe   = '{1'b0, 1'b1, 1'b1, 1'b0};
+    speed_mode = 3;
+    run_frame(200, 0, 0);
+    run_frame(100, 0, 0);
+    reg_read(REG_RX_STATUS, data, hit);
+    check(data[27:24] == snap_changed, $sformatf(
+          "SPEED_CHANGED %b after a change on ports 1 and 2, expected %b", data[27:24], snap_changed
+          ));
+    check(snap_changed == (GBE_EN ? 4'(6 & ((1 << NUM_PORTS) - 1)) : 4'b0000), $sformatf(
+          "model SPEED_CHANGED %b", snap_changed));
+    reg_write(REG_RX_STATUS, 32'h0F00_0010, 1'b0);
+    speed_mode = 0;
+    run_frame(100, 0, 0);
+
     // Random frames against the model
     $display("test: random measurements");
+    speed_mode = 2;
     for (int n = 0; n < 40; n++) begin
       int kind;
       int len;
+      write_tags(6'($urandom()));
       len = $urandom_range(300, 900);
       set_returns($urandom_range(1, len + 200), $urandom_range(1, len + 200), $urandom_range(
                   1, len + 200));
@@ -648,6 +880,9 @@ module tb_port_latch
       run_frame(100, 0, 0);
       check_meas(measured, $sformatf("random %0d", n));
     end
+    speed_mode = 0;
+    $display("tb_port_latch: %0d speed interrupts, %0d wrong", speed_irqs, speed_irq_errors);
+    check(speed_irq_errors == 0, "speed interrupt follows the model in every clock");
 
     // Reset in mid-measurement, then a write and a start of frame in the first clock after it
     $display("test: reset in mid-measurement");
@@ -667,8 +902,12 @@ module tb_port_latch
     check(data == 32'h0, "RX0 zero after reset");
     reg_read(REG_FWD1, data, hit);
     check(data == 32'h0, "FWD1 back to its default");
+    reg_read(REG_FWD_SPEED, data, hit);
+    check(data == 32'h0, "FWD_SPEED zero after reset");
     fwd[2] = '0;
     fwd[3] = '0;
+    fwd_tag = '{default: '0};
+    loop_seen = '{default: '0};
     reg_read(REG_RX_ARM, data, hit);
     check(data == 32'h0, "no arm after reset");
     @(negedge i_clk);

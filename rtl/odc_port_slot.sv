@@ -1,0 +1,295 @@
+// Otley-DC downstream port slot
+
+module odc_port_slot
+  import odc_pkg::*;
+  import odc_seq_pkg::*;
+#(
+    parameter job_e        JOB          = JOB_PORT1,
+    parameter bit          LOOP_DIFF_EN = 1'b1,
+    parameter bit          GBE_EN       = 1'b1,
+    parameter logic [31:0] FWD_DEFAULT  = 32'h0000_0000
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_sof_valid,
+    input  logic                       i_sof_gbe,
+    input  logic      [SOF_CODE_W-1:0] i_sof_phase,
+    input  systime_t                   i_time,
+    input  logic                       i_sof0_take,
+    input  logic                       i_commit0_res,
+    input  logic                       i_meas,
+    input  logic                       i_start,
+    input  logic                       i_t0_ok,
+    input  logic      [    TS32_W-1:0] i_meas_t0,
+    input  logic                       i_meas_speed0,
+    input  logic      [          63:0] i_offset,
+    input  logic      [           3:0] i_fwd_strobe,
+    input  logic      [          31:0] i_fwd_data,
+    input  logic                       i_tag_write,
+    input  logic      [           1:0] i_tag_data,
+    input  logic                       i_mismatch_clear,
+    output logic                       o_seq_req,
+    input  logic                       i_seq_gnt,
+    output seq_opnd_t                  o_seq_opnd,
+    input  seq_res_t                   i_seq_res,
+    output logic                       o_req,
+    output logic                       o_conv,
+    output logic                       o_need,
+    output logic                       o_drop,
+    output logic                       o_raise,
+    output logic                       o_local,
+    output logic                       o_valid,
+    output logic                       o_range,
+    output logic      [    TS32_W-1:0] o_rx,
+    output logic      [          31:0] o_loop,
+    output logic      [          31:0] o_fwd,
+    output logic                       o_speed,
+    output logic      [           1:0] o_tag,
+    output logic                       o_mismatch
+);
+
+  // Code bits kept with a capture, bit 4 only for gigabit events
+  localparam int KEEP_CODE_W = GBE_EN ? SOF_CODE_W : CODE_W;
+
+  logic                   win_r;
+  logic                   held_r;
+  logic                   req_r;
+  logic                   conv_r;
+  logic                   need_r;
+  logic                   valid_r;
+  logic [     TS32_W-1:0] raw_r;
+  logic [KEEP_CODE_W-1:0] code_r;
+  logic [     TS32_W-1:0] rx_r;
+
+  // Speed bits, constant zero without gigabit ports
+  logic                   gbe;
+  logic                   captured_gbe;
+
+  // Decode this port's events and results
+  logic                   sof;
+  logic                   capture;
+  logic                   raise;
+  logic                   grant;
+  logic                   res_port;
+  logic                   res_local;
+  assign gbe = GBE_EN && i_sof_gbe;
+  assign sof = i_sof_valid && win_r && !i_sof0_take;
+  assign capture = sof && !req_r;
+
+  // A port-0 start of frame in the clock of the port-0 result closes the slot, so a
+  // held capture raises its job in that clock instead of waiting one more for t0.
+  assign raise = i_meas && need_r && held_r && (i_t0_ok || (i_sof0_take && i_commit0_res)) &&
+                 !req_r && !conv_r;
+  assign grant = req_r && i_seq_gnt;
+  assign res_port = i_seq_res.valid && i_seq_res.job == JOB;
+  assign res_local = res_port && i_seq_res.last;
+
+  // Slot and conversion state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      win_r  <= 1'b0;
+      held_r <= 1'b0;
+      req_r  <= 1'b0;
+      conv_r <= 1'b0;
+    end else begin
+      if (i_sof0_take) begin
+        win_r  <= 1'b1;
+        held_r <= 1'b0;
+      end
+      if (sof) win_r <= 1'b0;
+      if (capture) held_r <= 1'b1;
+      if (raise) begin
+        req_r  <= 1'b1;
+        held_r <= 1'b0;
+      end
+      if (grant) begin
+        req_r  <= 1'b0;
+        conv_r <= 1'b1;
+      end
+      if (res_local) conv_r <= 1'b0;
+    end
+  end
+
+  // Capture data, qualified by held_r and req_r
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      raw_r  <= {i_time.ns[31:0], i_time.frac[FRAC_W-1-:TS_FRAC_W]};
+      code_r <= i_sof_phase[KEEP_CODE_W-1:0];
+    end
+  end
+
+  // Measurement of this port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      need_r  <= 1'b0;
+      valid_r <= 1'b0;
+      rx_r    <= '0;
+    end else begin
+      if (i_sof0_take || raise) need_r <= 1'b0;
+      if (res_local) begin
+        rx_r    <= i_seq_res.value[TS32_W-1:0];
+        valid_r <= 1'b1;
+      end
+      if (i_start) begin
+        need_r  <= 1'b1;
+        valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Speed of the capture and of the conversion
+  if (GBE_EN) begin : g_speed
+    logic gbe_r;
+    logic conv_gbe_r;
+    logic speed_r;
+
+    // The next frame can capture again while this one converts, so the
+    // conversion keeps its own copy of the speed from the grant
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        gbe_r      <= 1'b0;
+        conv_gbe_r <= 1'b0;
+        speed_r    <= 1'b0;
+      end else begin
+        if (capture) gbe_r <= gbe;
+        if (grant) conv_gbe_r <= gbe_r;
+        if (res_local) speed_r <= conv_gbe_r;
+        if (i_start) speed_r <= 1'b0;
+      end
+    end
+
+    assign captured_gbe = gbe_r;
+    assign o_speed = speed_r;
+  end else begin : g_no_speed
+    logic unused_speed;
+    assign unused_speed = ^{i_sof_gbe, i_sof_phase, i_meas_speed0, gbe};
+    assign captured_gbe = 1'b0;
+    assign o_speed = 1'b0;
+  end
+
+  // Loop difference, forwarding constant and its speed tag
+  if (LOOP_DIFF_EN) begin : g_loop
+    logic [31:0] loop_r;
+    logic [31:0] fwd_r;
+    logic        range_r;
+    logic        mismatch;
+    logic        res_loop;
+    assign res_loop = res_port && i_seq_res.sel == SEL_PORT_LOOP && !mismatch;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        loop_r  <= '0;
+        range_r <= 1'b0;
+        fwd_r   <= FWD_DEFAULT;
+      end else begin
+        // Saturate the signed difference to {ns[23:0], frac[7:0]}
+        if (res_loop) begin
+          if (!i_seq_res.flag[0]) loop_r <= i_seq_res.value[31:0];
+          else if (i_seq_res.value[TS_W-1]) loop_r <= 32'h8000_0000;
+          else loop_r <= 32'h7FFF_FFFF;
+          range_r <= i_seq_res.flag[0];
+        end
+        if (i_start) range_r <= 1'b0;
+        for (int b = 0; b < 4; b++) begin
+          if (i_fwd_strobe[b]) fwd_r[8*b+:8] <= i_fwd_data[8*b+:8];
+        end
+      end
+    end
+
+    assign o_loop  = loop_r;
+    assign o_fwd   = fwd_r;
+    assign o_range = range_r;
+
+    // Compare the speeds with the tag in the grant clock, so a later write of
+    // the tag or a new capture leaves the running job alone
+    if (GBE_EN) begin : g_tag
+      logic [1:0] tag_r;
+      logic       mismatch_r;
+      logic       flag_r;
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          tag_r      <= '0;
+          mismatch_r <= 1'b0;
+          flag_r     <= 1'b0;
+        end else begin
+          if (i_tag_write) tag_r <= i_tag_data;
+          if (grant) mismatch_r <= {captured_gbe, i_meas_speed0} != tag_r;
+          if (i_mismatch_clear) flag_r <= 1'b0;
+          if (res_local && mismatch_r) flag_r <= 1'b1;
+        end
+      end
+
+      assign mismatch   = mismatch_r;
+      assign o_tag      = tag_r;
+      assign o_mismatch = flag_r;
+    end else begin : g_no_tag
+      logic unused_tag;
+      assign unused_tag = ^{i_tag_write, i_tag_data, i_mismatch_clear, captured_gbe};
+      assign mismatch   = 1'b0;
+      assign o_tag      = '0;
+      assign o_mismatch = 1'b0;
+    end
+  end else begin : g_no_loop
+    logic unused_loop;
+    assign unused_loop = ^{
+        i_fwd_strobe,
+        i_fwd_data,
+        i_tag_write,
+        i_tag_data,
+        i_mismatch_clear,
+        i_meas_t0,
+        i_meas_speed0,
+        captured_gbe,
+        i_seq_res.sel,
+        i_seq_res.flag
+    };
+    assign o_loop = '0;
+    assign o_fwd = '0;
+    assign o_range = 1'b0;
+    assign o_tag = '0;
+    assign o_mismatch = 1'b0;
+  end
+
+  // Request and operands
+  seq_opnd_t opnd;
+  always_comb begin
+    opnd = '0;
+    opnd.a = {{(TS_W - TS32_W) {1'b0}}, raw_r};
+    opnd.gbe = captured_gbe;
+    opnd.code = SOF_CODE_W'(code_r);
+    opnd.d = {i_offset, {TS_FRAC_W{1'b0}}};
+    if (LOOP_DIFF_EN) begin
+      opnd.b = {{(TS_W - TS32_W) {1'b0}}, i_meas_t0};
+      opnd.c = {{(TS_W - 32) {1'b0}}, o_fwd};
+      opnd.mode = 2'b01;
+    end
+  end
+  assign o_seq_req  = req_r;
+  assign o_seq_opnd = opnd;
+
+  assign o_req      = req_r;
+  assign o_conv     = conv_r;
+  assign o_need     = need_r;
+  assign o_drop     = sof && req_r;
+  assign o_raise    = raise;
+  assign o_local    = res_local;
+  assign o_valid    = valid_r;
+  assign o_rx       = rx_r;
+
+`ifndef SYNTHESIS
+  // One job at a time, raw time held until the grant
+  a_port_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_seq_gnt |=> req_r);
+  a_port_raw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |=> $stable(raw_r) || !req_r);
+  a_port_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r && conv_r));
+
+  // The speed and code travel with the raw time
+  a_port_opnd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |=> $stable(
+      {captured_gbe, code_r}
+  ) || !req_r);
+`endif
+
+endmodule
