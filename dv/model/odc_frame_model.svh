@@ -96,6 +96,7 @@ class odc_frame_model;
   // Build
   int          num_ports;
   bit          loop_diff_en;
+  bit          gbe_en;
   bit          reference;
 
   // ID value of the build and the time two clocks after a byte strobe, when
@@ -135,7 +136,7 @@ class odc_frame_model;
   logic            [         63:0] offset;
   logic            [         63:0] offset_in_force;
   logic            [         31:0] time_diff;
-  logic            [          7:0] dg_status;
+  logic            [          8:0] dg_status;
   logic            [         15:0] dg_ignored;
 
   // Port latch registers
@@ -152,6 +153,27 @@ class odc_frame_model;
   logic            [          3:1] rx_loop_range;
   bit                              meas_armed;
   bit                              host_pending;
+
+  // Gigabit status and forwarding tags
+  logic            [          5:0] fwd_speed;
+  bit                              rx_code_range;
+  logic            [          3:0] rx_speed;
+  logic            [          3:1] rx_tag_mismatch;
+  logic            [          3:0] rx_speed_changed;
+  bit                              port_speed        [MAX_PORTS];
+  bit                              port_speed_known  [MAX_PORTS];
+  longint unsigned                 speed_event_edges [        $];
+  int unsigned                     code_range_events;
+
+  // Port-0 starts of frame seen by the datagram engine, newest last, and the
+  // DELAY speed records with the clock of their write
+  longint unsigned                 p0_edges          [        $];
+  bit                              p0_speeds         [        $];
+  longint unsigned                 delay_rec_edges   [        $];
+  bit                              delay_rec_speeds  [        $];
+  bit                              dg_frame_gbe;
+  bit                              frame_gbe;
+  int unsigned                     speed_drops;
 
   // Clock from which each 8-byte group is settled, by group index addr[11:3]
   longint unsigned                 settle            [      512];
@@ -202,7 +224,8 @@ class odc_frame_model;
   // Port holding slots of the current frame
   bit                              hold_valid        [MAX_PORTS];
   ts_t                             hold_raw          [MAX_PORTS];
-  logic            [          3:0] hold_code         [MAX_PORTS];
+  logic            [          4:0] hold_code         [MAX_PORTS];
+  bit                              hold_gbe          [MAX_PORTS];
 
   // Running measurement
   longint unsigned                 meas_sof_edge;
@@ -218,14 +241,16 @@ class odc_frame_model;
   logic                            irq_rx_done;
   logic                            irq_tdiff;
   logic                            irq_dg_err;
+  logic                            irq_speed;
 
   // Events seen
   int unsigned                     diffs_applied;
   int unsigned                     measurements_done;
 
-  function new(int num_ports = MAX_PORTS, bit loop_diff_en = 1'b1);
+  function new(int num_ports = MAX_PORTS, bit loop_diff_en = 1'b1, bit gbe_en = 1'b1);
     this.num_ports = num_ports;
     this.loop_diff_en = loop_diff_en;
+    this.gbe_en = gbe_en;
     reset();
   endfunction
 
@@ -254,7 +279,25 @@ class odc_frame_model;
       hold_valid[k] = 1'b0;
       hold_raw[k] = '0;
       hold_code[k] = '0;
+      hold_gbe[k] = 1'b0;
+      port_speed[k] = 1'b0;
+      port_speed_known[k] = 1'b0;
     end
+    fwd_speed = '0;
+    rx_code_range = 1'b0;
+    rx_speed = '0;
+    rx_tag_mismatch = '0;
+    rx_speed_changed = '0;
+    speed_event_edges.delete();
+    code_range_events = 0;
+    p0_edges.delete();
+    p0_speeds.delete();
+    delay_rec_edges.delete();
+    delay_rec_speeds.delete();
+    dg_frame_gbe = 1'b0;
+    frame_gbe = 1'b0;
+    speed_drops = 0;
+    irq_speed = 1'b0;
     rx0 = '0;
     rx_done = 1'b0;
     rx_invalid = 1'b0;
@@ -337,6 +380,7 @@ class odc_frame_model;
     value[IRQ_RX_DONE] = irq_rx_done;
     value[IRQ_TIME_DIFF] = irq_tdiff;
     value[IRQ_DG_ERR] = irq_dg_err;
+    value[IRQ_SPEED] = irq_speed;
     return value;
   endfunction
 
@@ -362,16 +406,25 @@ class odc_frame_model;
     return raw - sub;
   endfunction
 
+  // Correction of a start of frame for its speed bit, in units of 2^-8 ns;
+  // a gigabit code above 29 counts as 29 and a 100 Mb/s event ignores bit 4
+  static function ts_t sof_correction(logic [4:0] code, bit gbe);
+    int c;
+    if (!gbe) return ts_t'(SOF_LATENCY * TICK_TS + FINE_STEP_TS * int'(code[3:0]) + HALF_STEP_TS);
+    c = (int'(code) > GBE_CODE_MAX) ? GBE_CODE_MAX : int'(code);
+    return ts_t'(SOF_LATENCY_GBE * TICK_TS + GBE_STEP_TS * c + GBE_HALF_STEP_TS);
+  endfunction
+
   // Raw timestamp {ns, frac[31:24]} of a system time
   static function ts_t raw_of(logic [95:0] value);
     return {value[95:32], value[31:24]};
   endfunction
 
   // Frame job: frame time, compensated time and local time
-  static function void frame_job(ts_t raw, logic [3:0] code, logic [31:0] delay_value,
+  static function void frame_job(ts_t raw, logic [4:0] code, logic [31:0] delay_value,
                                  logic [63:0] offset_value, output ts_t t0, output ts_t comp,
-                                 output ts_t local_time);
-    t0 = convert(raw, code, SOF_LATENCY);
+                                 output ts_t local_time, input bit gbe = 1'b0);
+    t0 = raw - sof_correction(code, gbe);
     comp = t0 - {40'b0, delay_value};
     local_time = t0 - {offset_value, 8'h00};
   endfunction
@@ -405,8 +458,9 @@ class odc_frame_model;
   endfunction
 
   // Port conversion job and loop difference
-  static function odc_port_result_t port_job(ts_t raw, logic [3:0] code, ts_t t0,
-                                             logic [31:0] fwd_value, logic [63:0] offset_value);
+  static function odc_port_result_t port_job(ts_t raw, logic [4:0] code, ts_t t0,
+                                             logic [31:0] fwd_value, logic [63:0] offset_value,
+                                             bit gbe = 1'b0);
     odc_port_result_t r;
     ts_t a;
     ts_t sub;
@@ -414,7 +468,7 @@ class odc_frame_model;
     ts_t span;
     ts_t local_full;
     a = {32'b0, raw[39:0]};
-    sub = ts_t'(SOF_LATENCY * TICK_TS) + ts_t'(FINE_STEP_TS * int'(code)) + ts_t'(HALF_STEP_TS);
+    sub = sof_correction(code, gbe);
     tk_full = a - sub;
     r.t_k = {32'b0, tk_full[39:0]};
     span = r.t_k - {32'b0, t0[39:0]};
@@ -481,7 +535,7 @@ class odc_frame_model;
       12'h050: return offset;
       12'h058: begin
         known = !dg_status_open;
-        return {16'h0, dg_ignored, 24'h0, dg_status};
+        return {16'h0, dg_ignored, 23'h0, dg_status};
       end
       12'h100: begin
         known = !rx_invalid_open;
@@ -509,7 +563,7 @@ class odc_frame_model;
         return loop_diff_en ? {32'h0, loopk[3]} : 64'h0;
       end
       12'h130: return loop_diff_en ? {fwd[2], fwd[1]} : 64'h0;
-      12'h138: return loop_diff_en ? {32'h0, fwd[3]} : 64'h0;
+      12'h138: return {fwd_speed_word(), loop_diff_en ? fwd[3] : 32'h0};
       default: begin
         known = unmapped(base) && unmapped(base + 12'h4);
         return 64'h0;
@@ -526,7 +580,7 @@ class odc_frame_model;
     if (word >= 12'h030 && word <= 12'h040) return 1'b0;
     if (word >= 12'h048 && word <= 12'h090) return 1'b0;
     if (word >= 12'h100 && word <= 12'h128) return 1'b0;
-    if (word >= 12'h130 && word <= 12'h138) return 1'b0;
+    if (word >= 12'h130 && word <= 12'h13C) return 1'b0;
     if (word >= 12'h200 && word <= 12'h204) return 1'b0;
     if (word >= 12'h208 && word <= 12'h234) return 1'b0;
     if (word >= 12'h300 && word <= 12'h304) return 1'b0;
@@ -541,8 +595,21 @@ class odc_frame_model;
     value[1] = rx_invalid;
     value[2] = rx_overrun;
     value[3] = rx_arm_lost;
+    value[4] = rx_code_range;
     value[11:8] = rx_valid;
     value[15:13] = rx_loop_range;
+    value[19:16] = rx_speed;
+    value[23:21] = rx_tag_mismatch;
+    value[27:24] = rx_speed_changed;
+    return value;
+  endfunction
+
+  // FWD_SPEED as read: tags of built ports only, zero without loop differences
+  function logic [31:0] fwd_speed_word();
+    logic [31:0] value;
+    value = '0;
+    if (!loop_diff_en || !gbe_en) return value;
+    for (int k = 1; k < MAX_PORTS; k++) if (k < num_ports) value[2*k-2+:2] = fwd_speed[2*k-2+:2];
     return value;
   endfunction
 
@@ -564,10 +631,69 @@ class odc_frame_model;
 
   // Frame events
 
+  // Speed and code checks of every start of frame on a built port, captured
+  // or not. Both status bits read one two clocks after the sampling edge, and
+  // the IRQ_SPEED event is in the clock after it.
+  function void sof_speed(longint unsigned at_edge, int port, logic [4:0] code, bit gbe);
+    if (!gbe_en) return;
+    if (gbe && int'(code) > GBE_CODE_MAX) begin
+      rx_code_range = 1'b1;
+      code_range_events++;
+      unsettle(REG_RX_STATUS, at_edge + 2);
+    end
+    if (port_speed_known[port] && port_speed[port] != gbe) begin
+      rx_speed_changed[port] = 1'b1;
+      irq_speed = 1'b1;
+      speed_event_edges.push_back(at_edge + 1);
+      unsettle(REG_RX_STATUS, at_edge + 2);
+      unsettle(REG_IRQ_STATUS, at_edge + 2);
+    end
+    port_speed[port] = gbe;
+    port_speed_known[port] = 1'b1;
+  endfunction
+
+  // Speed of the last port-0 start of frame before a clock, zero before any
+  function bit p0_speed_before(longint unsigned at_edge);
+    for (int i = p0_edges.size() - 1; i >= 0; i--) if (p0_edges[i] < at_edge) return p0_speeds[i];
+    return 1'b0;
+  endfunction
+
+  // DELAY written on the register path in clock w: record the port-0 speed
+  function void record_delay_speed(longint unsigned path_edge);
+    if (!gbe_en) return;
+    delay_rec_edges.push_back(path_edge);
+    delay_rec_speeds.push_back(p0_speed_before(path_edge));
+    while (delay_rec_edges.size() > 4) begin
+      void'(delay_rec_edges.pop_front());
+      void'(delay_rec_speeds.pop_front());
+    end
+  endfunction
+
+  // DELAY speed record in force in a clock; valid is clear before the first write
+  function bit delay_speed_at(longint unsigned at_edge, output bit valid);
+    valid = 1'b0;
+    for (int i = delay_rec_edges.size() - 1; i >= 0; i--) begin
+      if (delay_rec_edges[i] < at_edge) begin
+        valid = 1'b1;
+        return delay_rec_speeds[i];
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Port-0 start of frame sampled at an edge; a frame end in the same clock
   // counts as the abort that the start of frame causes
-  function void sof0(longint unsigned at_edge, ts_t raw, logic [3:0] code);
+  function void sof0(longint unsigned at_edge, ts_t raw, logic [4:0] code, bit gbe = 1'b0);
+    if (!gbe_en) gbe = 1'b0;
     resolve(at_edge);
+    sof_speed(at_edge, 0, code, gbe);
+    p0_edges.push_back(at_edge);
+    p0_speeds.push_back(gbe);
+    while (p0_edges.size() > 4) begin
+      void'(p0_edges.pop_front());
+      void'(p0_speeds.pop_front());
+    end
+    dg_frame_gbe = gbe;
     if (end_seen && at_edge < last_end_edge + SPACING_MIN) begin
       dg_error(1, at_edge);
       diff_pending = 1'b0;
@@ -603,7 +729,8 @@ class odc_frame_model;
     dg_sof_edge = at_edge;
     frame_comp_valid = 1'b1;
     frame_armed = 1'b0;
-    frame_job(raw, code, delay, offset_in_force, frame_t0, frame_comp, frame_local);
+    frame_gbe = gbe;
+    frame_job(raw, code, delay, offset_in_force, frame_t0, frame_comp, frame_local, gbe);
     clear_stage();
     foreach (hold_valid[k]) hold_valid[k] = 1'b0;
 
@@ -620,12 +747,16 @@ class odc_frame_model;
   endfunction
 
   // Start of frame on a downstream port
-  function void sofk(longint unsigned at_edge, int port, ts_t raw, logic [3:0] code);
+  function void sofk(longint unsigned at_edge, int port, ts_t raw, logic [4:0] code,
+                     bit gbe = 1'b0);
     if (port < 1 || port >= num_ports) return;
+    if (!gbe_en) gbe = 1'b0;
+    sof_speed(at_edge, port, code, gbe);
     if (!frame_seen || at_edge == frame_sof_edge || hold_valid[port]) return;
     hold_valid[port] = 1'b1;
     hold_raw[port]   = raw;
     hold_code[port]  = code;
+    hold_gbe[port]   = gbe;
     if (meas_armed && meas_frame == frame_count && meas_need[port]) convert_port(at_edge, port);
   endfunction
 
@@ -639,10 +770,12 @@ class odc_frame_model;
     rx_invalid = 1'b0;
     rx_valid = '0;
     rx_loop_range = '0;
+    rx_speed = '0;
     rx_invalid_open = 1'b0;
     rx0 = frame_local[71:8];
     rx_frac[0] = frame_local[7:0];
     rx_valid[0] = 1'b1;
+    rx_speed[0] = frame_gbe;
     meas_last_conv = (at_edge > frame_sof_edge) ? at_edge : frame_sof_edge;
     meas_need = '0;
     for (int k = 1; k < MAX_PORTS; k++) if (k < num_ports) meas_need[k] = 1'b1;
@@ -660,11 +793,17 @@ class odc_frame_model;
     odc_port_result_t r;
     logic [11:0] rx_addr;
     logic [11:0] loop_addr;
-    r = port_job(hold_raw[port], hold_code[port], frame_t0, fwd[port], offset_in_force);
+    r = port_job(hold_raw[port], hold_code[port], frame_t0, fwd[port], offset_in_force,
+                 hold_gbe[port]);
     rxk[port] = r.local_time[39:8];
     rx_frac[port] = r.local_time[7:0];
     rx_valid[port] = 1'b1;
-    if (loop_diff_en) begin
+    rx_speed[port] = hold_gbe[port];
+
+    // A forwarding tag of other speeds keeps LOOPk and flags the port
+    if (loop_diff_en && fwd_speed[2*port-2+:2] != {hold_gbe[port], frame_gbe}) begin
+      rx_tag_mismatch[port] = 1'b1;
+    end else if (loop_diff_en) begin
       loopk[port] = saturate32(r.loop);
       rx_loop_range[port] = r.loop_flag;
     end
@@ -796,10 +935,15 @@ class odc_frame_model;
     bit has_diff;
     bit four_byte;
     longint unsigned commit_edge;
+    bit speed_drop;
+    bit record_valid;
+    bit record_speed;
     resolve(at_edge);
     if (!frame_open) return;
     frame_open = 1'b0;
-    if (at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
+
+    // The spacing rule holds for good frame ends only
+    if (ok && at_edge < dg_sof_edge + SPACING_MIN) dg_error(1, at_edge);
     end_seen = 1'b1;
     last_end_edge = at_edge;
     if (!ok) begin
@@ -819,6 +963,14 @@ class odc_frame_model;
     end else if (ref_mask != 8'h00) begin
       dg_error(4, at_edge);
     end
+    // Drop a difference measured at the other port-0 speed than DELAY
+    speed_drop = 1'b0;
+    record_speed = delay_speed_at(at_edge, record_valid);
+    if (has_diff && record_valid && record_speed != dg_frame_gbe) begin
+      speed_drop = 1'b1;
+      speed_drops++;
+      dg_error(8, at_edge, 1'b1);
+    end
     if (has_diff) begin
       logic [63:0] written;
       for (int i = 0; i < 8; i++) written[8*i+:8] = ref_bytes[i];
@@ -836,7 +988,7 @@ class odc_frame_model;
         dg_error(1, at_edge);
       end else if (step_within(dg_sof_edge, at_edge) != 0) begin
         dg_error(5, at_edge, 1'b1);
-      end else begin
+      end else if (!speed_drop) begin
         diff_pending = 1'b1;
         diff_sof_edge = dg_sof_edge;
         diff_deliver = at_edge + TDIFF_DELIVERY;
@@ -848,6 +1000,7 @@ class odc_frame_model;
     if (stage_delay_mask != '0) begin
       for (int i = 0; i < 4; i++) if (stage_delay_mask[i]) delay[8*i+:8] = stage_delay[i];
       unsettle(REG_DELAY, at_edge + PATH_MARGIN);
+      record_delay_speed(access_edge == at_edge ? at_edge + 3 : at_edge + 2);
     end
     if (stage_offset_mask != '0) begin
       for (int i = 0; i < 8; i++) if (stage_offset_mask[i]) offset[8*i+:8] = stage_offset[i];
@@ -878,6 +1031,7 @@ class odc_frame_model;
 
   // Host writes that reach the unit at an edge
   function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
+    record_delay_speed(at_edge);
     delay = value;
     unsettle(REG_DELAY, at_edge + 1);
   endfunction
@@ -894,7 +1048,14 @@ class odc_frame_model;
     unsettle(REG_FWD3, at_edge + 1);
   endfunction
 
-  function void host_clear_dg_status(longint unsigned at_edge, logic [7:0] mask);
+  function void host_write_fwd_speed(longint unsigned at_edge, logic [31:0] value);
+    if (loop_diff_en && gbe_en) begin
+      for (int k = 1; k < MAX_PORTS; k++) if (k < num_ports) fwd_speed[2*k-2+:2] = value[2*k-2+:2];
+    end
+    unsettle(REG_FWD_SPEED, at_edge + 1);
+  endfunction
+
+  function void host_clear_dg_status(longint unsigned at_edge, logic [8:0] mask);
     dg_status &= ~mask;
     if (mask[5] && mask[6]) dg_status_open = 1'b0;
     unsettle(REG_DG_STATUS, at_edge + 1);
@@ -909,15 +1070,19 @@ class odc_frame_model;
     if (mask[IRQ_RX_DONE]) irq_rx_done = 1'b0;
     if (mask[IRQ_TIME_DIFF]) irq_tdiff = 1'b0;
     if (mask[IRQ_DG_ERR]) irq_dg_err = 1'b0;
+    if (mask[IRQ_SPEED]) irq_speed = 1'b0;
     if (mask[IRQ_TIME_DIFF] && mask[IRQ_DG_ERR]) irq_open = 1'b0;
     unsettle(REG_IRQ_STATUS, at_edge + 1);
   endfunction
 
-  function void host_clear_rx_status(longint unsigned at_edge, logic [3:0] mask);
+  function void host_clear_rx_status(longint unsigned at_edge, logic [31:0] mask);
     if (mask[0]) rx_done = 1'b0;
     if (mask[1]) rx_invalid = 1'b0;
     if (mask[2]) rx_overrun = 1'b0;
     if (mask[3]) rx_arm_lost = 1'b0;
+    if (mask[4]) rx_code_range = 1'b0;
+    rx_tag_mismatch &= ~mask[23:21];
+    rx_speed_changed &= ~mask[27:24];
     unsettle(REG_RX_STATUS, at_edge + 1);
   endfunction
 endclass

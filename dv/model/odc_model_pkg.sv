@@ -5,7 +5,7 @@ package odc_model_pkg;
   import odc_pkg::*;
 
   // ID version and magic number of the register map
-  localparam logic [7:0] SPEC_VERSION = 8'h10;
+  localparam logic [7:0] SPEC_VERSION = 8'h11;
   localparam logic [7:0] SPEC_ID_MAGIC = 8'hDC;
 
   `include "odc_latch_model.svh"

@@ -162,7 +162,7 @@ class odc_host_model;
 
   typedef struct {
     longint unsigned edge_number;
-    logic [14:0]     set_bits;
+    logic [15:0]     set_bits;
   } irq_event_t;
 
   typedef enum {
@@ -188,15 +188,16 @@ class odc_host_model;
   bit                     fine_en;
   bit                     holdover_en;
   bit                     loop_diff_en;
+  bit                     gbe_en;
 
   odc_time_model          time_base;
   odc_latch_model         latch;
 
   // Host interface registers
   logic            [ 1:0] ctrl;
-  logic            [14:0] irq_enable;
-  logic            [14:0] irq_status;
-  logic            [14:0] irq_unknown;
+  logic            [15:0] irq_enable;
+  logic            [15:0] irq_status;
+  logic            [15:0] irq_unknown;
   longint unsigned        irq_unknown_until;
   irq_event_t             irq_events                   [  $];
 
@@ -217,6 +218,7 @@ class odc_host_model;
   logic            [ 7:0] dg_status;
   logic            [15:0] dg_ignored;
   logic            [31:0] fwd                          [1:3];
+  logic            [ 5:0] fwd_speed;
   bit                     rx_pending;
   logic            [63:0] sync0_start;
   logic            [31:0] sync0_cycle;
@@ -249,13 +251,14 @@ class odc_host_model;
   logic            [31:0] servo_diff_value             [  $];
 
   function new(int unsigned num_ports, bit sync1_en, int unsigned num_latch, bit fine_en,
-               bit holdover_en, bit loop_diff_en);
+               bit holdover_en, bit loop_diff_en, bit gbe_en = 1'b1);
     this.num_ports = num_ports;
     this.sync1_en = sync1_en;
     this.num_latch = num_latch;
     this.fine_en = fine_en;
     this.holdover_en = holdover_en;
     this.loop_diff_en = loop_diff_en;
+    this.gbe_en = gbe_en;
     time_base = new();
     latch = new(num_latch, fine_en, time_base);
     servo = new(holdover_en);
@@ -286,6 +289,7 @@ class odc_host_model;
     dg_status = '0;
     dg_ignored = '0;
     foreach (fwd[k]) fwd[k] = '0;
+    fwd_speed = '0;
     rx_pending  = 1'b0;
     sync0_start = '0;
     sync0_cycle = '0;
@@ -321,6 +325,7 @@ class odc_host_model;
     value[9] = fine_en;
     value[10] = holdover_en;
     value[11] = loop_diff_en;
+    value[12] = gbe_en;
     value[23:16] = SPEC_VERSION;
     value[31:24] = SPEC_ID_MAGIC;
     return value;
@@ -335,7 +340,7 @@ class odc_host_model;
     if (word >= 12'h030 && word <= 12'h040) return 1'b1;
     if (word >= 12'h048 && word <= 12'h090) return 1'b1;
     if (word >= 12'h100 && word <= 12'h128) return 1'b1;
-    if (word >= 12'h130 && word <= 12'h138) return 1'b1;
+    if (word >= 12'h130 && word <= 12'h13C) return 1'b1;
     if (word >= 12'h200 && word <= 12'h208) return 1'b1;
     if (word >= 12'h210 && word <= 12'h234) return 1'b1;
     if (word == 12'h300 || word == 12'h304) return 1'b1;
@@ -347,8 +352,16 @@ class odc_host_model;
     return loop_diff_en && k < int'(num_ports);
   endfunction
 
+  // FWD_SPEED bits that are built: two a port, only with gigabit ports
+  function logic [31:0] fwd_speed_mask();
+    logic [31:0] mask;
+    mask = '0;
+    for (int k = 1; k <= 3; k++) if (gbe_en && fwd_built(k)) mask[2*k-2+:2] = 2'b11;
+    return mask;
+  endfunction
+
   // Timed interrupt events
-  function void add_irq_event(longint unsigned edge_number, logic [14:0] bits);
+  function void add_irq_event(longint unsigned edge_number, logic [15:0] bits);
     irq_event_t item;
     int index;
     item.edge_number = edge_number;
@@ -471,8 +484,8 @@ class odc_host_model;
     case (word)
       REG_ID: return id_value();
       REG_CTRL: return {30'b0, ctrl};
-      REG_IRQ_STATUS: return {17'b0, irq_status};
-      REG_IRQ_ENABLE: return {17'b0, irq_enable};
+      REG_IRQ_STATUS: return {16'b0, irq_status};
+      REG_IRQ_ENABLE: return {16'b0, irq_enable};
       REG_SYSTIME_FRAC: return frac_store;
       REG_TRIM: return time_base.trim;
       REG_DELAY: return delay;
@@ -482,6 +495,7 @@ class odc_host_model;
       REG_FWD1: return fwd_built(1) ? fwd[1] : '0;
       REG_FWD2: return fwd_built(2) ? fwd[2] : '0;
       REG_FWD3: return fwd_built(3) ? fwd[3] : '0;
+      REG_FWD_SPEED: return {26'b0, fwd_speed} & fwd_speed_mask();
       REG_SYNC0_CYCLE: return sync0_cycle;
       REG_SYNC0_WIDTH: return {14'b0, sync0_width};
       REG_SYNC1_SHIFT: return sync1_en ? sync1_shift : '0;
@@ -547,13 +561,13 @@ class odc_host_model;
 
     void'(time_base.at(x));
     data = word_value(word);
-    if (word == REG_IRQ_STATUS) care = ~{17'b0, irq_unknown};
+    if (word == REG_IRQ_STATUS) care = ~{16'b0, irq_unknown};
     if (word == REG_RX_ARM && x < rx_settle_edge) care[0] = 1'b0;
     care &= latch.word_care(word, x);
   endfunction
 
   // Mark interrupt bits whose event clock is not known before window_end
-  function void irq_event_window(logic [14:0] bits, longint unsigned window_end);
+  function void irq_event_window(logic [15:0] bits, longint unsigned window_end);
     irq_unknown |= bits;
     if (window_end > irq_unknown_until) irq_unknown_until = window_end;
   endfunction
@@ -803,8 +817,8 @@ class odc_host_model;
 
     case (word)
       REG_CTRL: ctrl = 2'(merge({30'b0, ctrl}, data, strb));
-      REG_IRQ_STATUS: irq_status &= ~(15'(data & strb_mask(strb)));
-      REG_IRQ_ENABLE: irq_enable = 15'(merge({17'b0, irq_enable}, data, strb));
+      REG_IRQ_STATUS: irq_status &= ~(16'(data & strb_mask(strb)));
+      REG_IRQ_ENABLE: irq_enable = 16'(merge({16'b0, irq_enable}, data, strb));
       REG_DELAY: delay = merge(delay, data, strb);
       REG_DG_STATUS: dg_status &= ~8'(data & strb_mask(strb));
       REG_DG_IGNORED: if (strb != 0) dg_ignored = '0;
@@ -812,6 +826,7 @@ class odc_host_model;
       REG_FWD1: if (fwd_built(1)) fwd[1] = merge(fwd[1], data, strb);
       REG_FWD2: if (fwd_built(2)) fwd[2] = merge(fwd[2], data, strb);
       REG_FWD3: if (fwd_built(3)) fwd[3] = merge(fwd[3], data, strb);
+      REG_FWD_SPEED: fwd_speed = 6'(merge({26'b0, fwd_speed}, data, strb) & fwd_speed_mask());
       REG_SYNC0_CYCLE: sync0_cycle = merge(sync0_cycle, data, strb);
       REG_SYNC0_WIDTH: sync0_width = 18'(merge({14'b0, sync0_width}, data, strb));
       REG_SYNC1_SHIFT: if (sync1_en) sync1_shift = merge(sync1_shift, data, strb);

@@ -113,6 +113,7 @@ module tb_top;
   `include "tests_latch.svh"
   `include "tests_servo.svh"
   `include "tests_irq.svh"
+  `include "tests_gbe.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -131,8 +132,8 @@ module tb_top;
     chk.test_name = test_name;
     if (!$value$plusargs("MAX_ERRORS=%d", chk.quiet_after)) chk.quiet_after = 50;
     $display(
-        "tb_top: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d",
-        test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
+        "tb_top: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d GBE_EN %0d",
+        test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN, GBE_EN);
 
     found = 1'b0;
     run_host_test(test_name, found);
@@ -141,6 +142,7 @@ module tb_top;
     if (!found) run_latch_test(test_name, found);
     if (!found) run_servo_test(test_name, found);
     if (!found) run_irq_test(test_name, found);
+    if (!found) run_gbe_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
     clk_rst.clocks(4);

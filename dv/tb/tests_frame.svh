@@ -29,14 +29,28 @@ int unsigned             frame_reads_checked;
 int unsigned             frame_reads_skipped;
 int unsigned             frame_bytes_sent;
 
-// Add a start of frame to the schedule
-function automatic void frame_put_sof(int port, longint unsigned at_edge, logic [3:0] code);
+// Speed bit and phase-code bit 4 of the starts of frame, by edge
+typedef struct packed {
+  logic [MAX_PORTS-1:0] gbe;
+  logic [MAX_PORTS-1:0] code_high;
+} frame_speed_stim_t;
+
+frame_speed_stim_t       fspeed               [longint unsigned];
+
+// Add a start of frame to the schedule; bit 4 of a 100 Mb/s code is driven at random
+function automatic void frame_put_sof(int port, longint unsigned at_edge, logic [4:0] code,
+                                      bit gbe = 1'b0);
   frame_stim_t s;
+  frame_speed_stim_t speed;
   s = fstim.exists(at_edge) ? fstim[at_edge] : '0;
+  speed = fspeed.exists(at_edge) ? fspeed[at_edge] : '0;
   if (s.sof_valid[port]) $error("frame schedule: port %0d twice at edge %0d", port, at_edge);
   s.sof_valid[port] = 1'b1;
-  s.sof_phase[port] = code;
+  s.sof_phase[port] = code[3:0];
+  speed.gbe[port] = gbe;
+  speed.code_high[port] = gbe ? code[4] : 1'($urandom);
   fstim[at_edge] = s;
+  fspeed[at_edge] = speed;
 endfunction
 
 // Add a byte strobe or a frame end to the schedule
@@ -61,10 +75,14 @@ endfunction
 // Drive the frame-side inputs for the next edge
 function automatic void frame_drive(longint unsigned next_edge);
   frame_stim_t s;
+  frame_speed_stim_t speed;
   s = fstim.exists(next_edge) ? fstim[next_edge] : '0;
+  speed = fspeed.exists(next_edge) ? fspeed[next_edge] : '0;
   tb_if.sof_valid = s.sof_valid;
   for (int port = 0; port < MAX_PORTS; port++) begin
-    tb_if.sof_phase[port] = s.sof_valid == '0 ? 5'($urandom) : {1'($urandom), s.sof_phase[port]};
+    tb_if.sof_phase[port] = s.sof_valid == '0 ? 5'($urandom) :
+        {speed.code_high[port], s.sof_phase[port]};
+    tb_if.sof_gbe[port] = s.sof_valid[port] ? speed.gbe[port] : 1'($urandom);
   end
   tb_if.dg_valid = s.dg_valid;
   tb_if.dg_addr = s.dg_valid ? s.dg_addr : 12'($urandom);
@@ -78,12 +96,15 @@ endfunction
 // Feed the model with the inputs sampled at an edge
 function automatic void frame_sample(longint unsigned at_edge);
   frame_stim_t s;
+  frame_speed_stim_t speed;
   ts_t raw;
   if (!fstim.exists(at_edge)) begin
     fmodel.advance(at_edge);
     return;
   end
   s = fstim[at_edge];
+  speed = fspeed.exists(at_edge) ? fspeed[at_edge] : '0;
+  fspeed.delete(at_edge);
   if (at_edge >= frame_reset_from && at_edge <= frame_reset_to) begin
     // Inputs sampled in reset are ignored by the block
     fstim.delete(at_edge);
@@ -99,9 +120,10 @@ function automatic void frame_sample(longint unsigned at_edge);
     if (s.dg_valid) frame_sample_byte(at_edge, s);
     fmodel.frame_end(at_edge, s.dg_frame_ok);
   end
-  if (s.sof_valid[0]) fmodel.sof0(at_edge, raw, s.sof_phase[0]);
+  if (s.sof_valid[0]) fmodel.sof0(at_edge, raw, {speed.code_high[0], s.sof_phase[0]}, speed.gbe[0]);
   for (int k = 1; k < MAX_PORTS; k++) begin
-    if (s.sof_valid[k]) fmodel.sofk(at_edge, k, raw, s.sof_phase[k]);
+    if (s.sof_valid[k])
+      fmodel.sofk(at_edge, k, raw, {speed.code_high[k], s.sof_phase[k]}, speed.gbe[k]);
   end
   if (s.dg_valid && !(s.dg_frame_end && !s.sof_valid[0])) frame_sample_byte(at_edge, s);
   fmodel.advance(at_edge);
@@ -175,9 +197,10 @@ end
 
 // Reset the block and the frame-side environment
 task automatic frame_setup();
-  fmodel = new(NUM_PORTS, LOOP_DIFF_EN);
+  fmodel = new(NUM_PORTS, LOOP_DIFF_EN, GBE_EN);
   ftime  = new();
   fstim.delete();
+  fspeed.delete();
   fexp_rdata.delete();
   fexp_known.delete();
   frame_reads_checked = 0;
@@ -201,6 +224,7 @@ function automatic logic [31:0] frame_id_value();
   value[9] = FINE_EN;
   value[10] = HOLDOVER_EN;
   value[11] = LOOP_DIFF_EN;
+  value[12] = GBE_EN;
   value[23:16] = SPEC_VERSION;
   value[31:24] = SPEC_ID_MAGIC;
   return value;
@@ -226,11 +250,11 @@ function automatic longint unsigned frame_last_scheduled();
 endfunction
 
 // Schedule one frame: port-0 start of frame, datagrams, returns and frame end
-function automatic longint unsigned frame_send(longint unsigned sof_edge, logic [3:0] code,
+function automatic longint unsigned frame_send(longint unsigned sof_edge, logic [4:0] code,
                                                odc_datagram_t dgs[$], int end_byte, bit ok,
-                                               odc_fpu fpu);
+                                               odc_fpu fpu, bit gbe = 1'b0);
   odc_slot_t slots[$];
-  frame_put_sof(0, sof_edge, code);
+  frame_put_sof(0, sof_edge, code, gbe);
   fpu.build(dgs, end_byte, ok, slots);
   foreach (slots[i]) frame_put_slot(sof_edge + longint'(slots[i].at), slots[i]);
   return sof_edge + longint'(slots[$].at);
@@ -445,12 +469,13 @@ task automatic frame_resync(logic [63:0] load_ns, logic [31:0] delay_value,
 endtask
 
 // Compensated time that a frame sampled at an edge will have
-function automatic ts_t frame_predict_comp(longint unsigned sof_edge, logic [3:0] code);
+function automatic ts_t frame_predict_comp(longint unsigned sof_edge, logic [4:0] code,
+                                           bit gbe = 1'b0);
   ts_t t0;
   ts_t comp;
   ts_t local_time;
   odc_frame_model::frame_job(ftime.raw(sof_edge), code, fmodel.delay, fmodel.offset_in_force, t0,
-                             comp, local_time);
+                             comp, local_time, gbe && GBE_EN);
   return comp;
 endfunction
 

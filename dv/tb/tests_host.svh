@@ -44,7 +44,7 @@ always @(posedge clk) begin
 end
 
 function automatic void host_model_new();
-  hmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN);
+  hmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN, GBE_EN);
 endfunction
 
 // Reset the block and the model; returns at the drive point of the first
@@ -166,9 +166,9 @@ task automatic host_id();
   logic [31:0] expected;
   host_start();
   expected = (NUM_PORTS == 4 && SYNC1_EN && NUM_LATCH == 2 && FINE_EN && HOLDOVER_EN &&
-              LOOP_DIFF_EN) ? 32'hDC10_0F24 :
+              LOOP_DIFF_EN && GBE_EN) ? 32'hDC11_1F24 :
              (NUM_PORTS == 1 && !SYNC1_EN && NUM_LATCH == 0 && !FINE_EN && !HOLDOVER_EN &&
-              !LOOP_DIFF_EN) ? 32'hDC10_0001 : hmodel.id_value();
+              !LOOP_DIFF_EN && !GBE_EN) ? 32'hDC11_0001 : hmodel.id_value();
   host_read(REG_ID, data, "ID");
   chk.check_eq("ID against the specification's build value", data, expected);
   for (int low = 1; low < 4; low++) host_read_only(REG_ID | 12'(low), "ID with paddr[1:0] set");
@@ -643,9 +643,10 @@ task automatic host_reset();
   host_start();
   chk.note("state before reset: registers, staging, snapshot, interrupts");
   host_write(REG_CTRL, 32'h3, 4'hF, "CTRL");
-  host_write(REG_IRQ_ENABLE, 32'h7FFF, 4'hF, "IRQ_ENABLE");
+  host_write(REG_IRQ_ENABLE, 32'hFFFF, 4'hF, "IRQ_ENABLE");
   host_write(REG_DELAY, 32'h0012_3456, 4'hF, "DELAY");
   host_write(REG_FWD1, 32'h0000_0456, 4'hF, "FWD1");
+  host_write(REG_FWD_SPEED, 32'h0000_003F, 4'hF, "FWD_SPEED");
   host_write(REG_RX_ARM, 32'h1, 4'hF, "RX_ARM");
   host_write64(REG_LOAD_LO, 64'h0000_0100_0000_0000, "LOAD");
   host_write64(REG_OFFSET_LO, 64'h0000_0000_0000_1000, "OFFSET");

@@ -267,6 +267,21 @@ task automatic irq_all();
                    (15'(1) << IRQ_TIME_DIFF) | (15'(1) << IRQ_FREQ_ALARM));
   irq_check_source(IRQ_FREQ_ALARM, 1'b1, "IRQ_FREQ_ALARM", 15'(1) << IRQ_TIME_DIFF);
 
+  chk.note("IRQ_SPEED from a port-0 speed change, o_irq three clocks after its start of frame");
+  irq_quiet();
+  irq_write_only(REG_IRQ_ENABLE, 32'(1) << IRQ_SPEED);
+  e = tb_if.cycle + 10;
+  tb_if.sof_gbe = 4'b0001;
+  latch_put_sof(0, e, 4'd9);
+  latch_put_end(e + 60, 1'b1);
+  irq_expect(e + 2, 1'b0, "speed change, two clocks after the start of frame");
+  irq_expect(e + 3, GBE_EN, "speed change, three clocks after the start of frame");
+  while (latch_fstim.size() != 0) clk_rst.clocks(1);
+  clk_rst.clocks(60);
+  tb_if.sof_gbe = '0;
+  irq_write_only(REG_IRQ_ENABLE, 32'h0);
+  irq_check_source(IRQ_SPEED, GBE_EN, "IRQ_SPEED");
+
   chk.note("o_irq is the OR of every enabled and pending bit");
   irq_write_only(REG_CTRL, 32'h0);
   irq_quiet();
