@@ -77,6 +77,18 @@ edges:
    * - ``irq_*``
      - Every interrupt source raised, masked and cleared, and the timing of
        the registered ``o_irq``
+   * - ``gbe_*``
+     - Gigabit ports: loop differences across mixed speeds with matching
+       tags, a port that changes speed between frames (TAG_MISMATCH with
+       ``RXk`` written and ``LOOPk`` kept, SPEED_CHANGED and ``IRQ_SPEED`` to
+       the clock), a port-0 speed change against the ``DELAY`` speed record
+       with host and datagram writes and a write in the clock of a start of
+       frame, codes 30 and 31 with CODE_RANGE to the clock, speed bits on
+       builds without ``GBE_EN``, 32-bit wrap between a gigabit port 0 and
+       100 Mb/s ports, gigabit fragments that end bad or good early, gigabit
+       stamps with the trim at both clamps, reset in mid-traffic at 1 Gb/s
+       with an access in the first clock after it, random traffic with random
+       speeds and codes 0 to 31
 
 Each build with one feature removed runs the tests of that feature and the ID,
 map, reset-value and interrupt tests (``dv/tests.list``, section Build

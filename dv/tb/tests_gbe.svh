@@ -255,6 +255,12 @@ task automatic gbe_delay_speed();
   fpu100  = new(42, 1'b0);
   fpu1000 = gbe_fpu();
 
+  chk.note("no speed recorded before the first DELAY write");
+  done = gbe_reference_frame(tb_if.cycle + 40, 1'b1, 5'd20, fpu1000);
+  clk_rst.before_edge(done + 80);
+  gbe_expect_diff("gigabit frame before any DELAY write", 1'b0);
+  gbe_check_irq_speed("first start of frame");
+
   chk.note("DELAY written after a 100 Mb/s frame");
   done = frame_send(tb_if.cycle + 40, 5'd3, none, 20, 1'b1, fpu100);
   clk_rst.before_edge(done + 60);

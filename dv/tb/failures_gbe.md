@@ -1,0 +1,85 @@
+# Gigabit port disagreements
+
+Cases where the gigabit top-level tests, written from the specification,
+disagree with the RTL or meet a point that the specification leaves open. Each
+entry names its tests and the section of the Otley-DC interface specification
+it rests on. The RTL compared here is the base of the addition, in which the
+package constants, the new ports and the build parameter exist but the units
+do not use them yet, so every entry below is expected to close when the
+gigabit units land. The tests stay listed as known issues until then.
+
+## G1. ID bit 12
+
+Tests `host_id_def`, `host_map_def`, `host_random*_def`,
+`host_reset_values_def`.
+
+Section Host interface, Registers: `ID` bit [12] says that the gigabit ports
+are built, and the default build reads 0xDC11_1F24. The block reads
+0xDC11_0F24.
+
+## G2. FWD_SPEED is not mapped
+
+Tests `gbe_*` on every build, `host_map_*`, `host_random*`.
+
+Section Port receive latches, Registers: `FWD_SPEED` at 0x13C is RW and stays
+mapped in every build, reading zero where the feature is removed. An APB read
+or write of 0x13C ends with `pslverr` high.
+
+## G3. Gigabit starts of frame are converted at 100 Mb/s
+
+Tests `gbe_trim_clamp_def`, `gbe_mixed_def`, `gbe_wrap32_def`, `gbe_random_def*`.
+
+Stimulus: a host arm, then a port-0 start of frame with `i_sof_gbe[0]` high
+and code c, with the trim at +TRIM_CLAMP_MAX. Expected, from section Port
+receive latches, Captures: `t0 = raw0 - (1928 + 16c)`. Seen: `RX0` and the
+fraction byte are larger by 473 - 14c units, which is `raw0 - (1455 + 30c)`.
+The same holds on ports 1 to 3 and for the inserted system-time bytes of a
+gigabit frame.
+
+## G4. No status bits of the addition
+
+Tests `gbe_codes_def`, `gbe_speed_change_def`, `gbe_mixed_def`.
+
+Section Port receive latches, Gigabit ports: CODE_RANGE after a gigabit code of
+30 or 31, SPEED with VALID, TAG_MISMATCH when the speeds differ from the tag
+(with `LOOPk` kept), and SPEED_CHANGED after a start of frame at the other
+speed. `RX_STATUS` reads 0xF01 after a measurement in which each of them is
+expected, and `LOOPk` is formed whatever the tag.
+
+## G5. IRQ_SPEED never raised
+
+Tests `irq_all_def`, `gbe_speed_change_def`.
+
+Stimulus: `IRQ_ENABLE` = 0x8000, then a port-0 start of frame at 1 Gb/s in
+clock s after starts of frame at 100 Mb/s. Expected: `o_irq` low in clock
+s + 2 and high in clock s + 3 (event in clock s + 1, section Port receive
+latches, Gigabit ports). Seen: `o_irq` stays low and `IRQ_STATUS` bit 15 stays
+clear.
+
+## G6. Differences at the other port-0 speed are applied
+
+Test `gbe_delay_speed_def`.
+
+Stimulus: `DELAY` written after a 100 Mb/s port-0 start of frame, then a
+gigabit frame with an 8-byte reference write and a good end. Expected, from
+section Time-datagram engine, Delay and link speed: the difference is dropped,
+`TIME_DIFF` keeps its value and `DG_STATUS` bit 8 is set in clock F. Seen:
+`TIME_DIFF` is written and `DG_STATUS` reads zero.
+
+## G7. A bad frame end that comes early sets SPACING
+
+Tests `gbe_fragment_*`.
+
+Stimulus: a gigabit port-0 start of frame and a bad frame end 4, 9, 13, 26 and
+41 clocks later. Expected, from section Datagram byte interface and
+Time-datagram engine, Byte-interface spacing: BAD_FRAME alone (`DG_STATUS`
+0x004). Seen: 0x006, BAD_FRAME and SPACING. A good end 13 clocks after its
+start of frame sets SPACING, as expected.
+
+## G8. Open point: TAG_MISMATCH without loop differences
+
+With `LOOP_DIFF_EN` = 0 and `GBE_EN` = 1 (build `no_loopdiff`), `FWD_SPEED`
+reads zero and no `LOOPk` exists. The specification does not say whether a
+gigabit capture then sets TAG_MISMATCH against the zero tag. The model
+assumes that no tag is checked without loop differences, and no gigabit test
+runs on that build until the specification decides.
