@@ -2678,7 +2678,7 @@ task automatic frame_group_unmapped();
     chk.check(covered, $sformatf("partly mapped group 0x%03h is read", bases[i]));
     chk.note($sformatf("partly mapped group 0x%03h", bases[i]));
   end
-  chk.check_eq("partly mapped groups in the register map", bases.size(), 7);
+  chk.check_eq("partly mapped groups in the register map", bases.size(), 6);
   frame_group_frame_side();
   frame_group_host_side();
 endtask

@@ -11,7 +11,9 @@ gigabit units land. The tests stay listed as known issues until then.
 ## G1. ID bit 12
 
 Tests `host_id_def`, `host_map_def`, `host_random*_def`,
-`host_reset_values_def`.
+`host_reset_values_def*`, `host_reset_def`, `host_write64_def`,
+`host_first_clock_def*`, `host_dg_waits_def` and `frame_snapshot_def` (the
+last two read `ID` by datagram).
 
 Section Host interface, Registers: `ID` bit [12] says that the gigabit ports
 are built, and the default build reads 0xDC11_1F24. The block reads
@@ -19,7 +21,8 @@ are built, and the default build reads 0xDC11_1F24. The block reads
 
 ## G2. FWD_SPEED is not mapped
 
-Tests `gbe_*` on every build, `host_map_*`, `host_random*`.
+Tests `gbe_*` on every build, and `host_map_*`, `host_reset_*` and
+`host_random*` on the default and the minimal build.
 
 Section Port receive latches, Registers: `FWD_SPEED` at 0x13C is RW and stays
 mapped in every build, reading zero where the feature is removed. An APB read
