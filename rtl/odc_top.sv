@@ -78,7 +78,8 @@ module odc_top
       .NUM_LATCH   (NUM_LATCH),
       .FINE_EN     (FINE_EN),
       .HOLDOVER_EN (HOLDOVER_EN),
-      .LOOP_DIFF_EN(LOOP_DIFF_EN)
+      .LOOP_DIFF_EN(LOOP_DIFF_EN),
+      .GBE_EN      (GBE_EN)
   ) u_regs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -154,10 +155,13 @@ module odc_top
   );
 
   // Time-datagram engine
-  odc_dgram u_dgram (
+  odc_dgram #(
+      .GBE_EN(GBE_EN)
+  ) u_dgram (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sof         (i_sof_valid[0]),
+      .i_sof_gbe     (i_sof_gbe[0]),
       .i_dg_valid    (i_dg_valid),
       .i_dg_addr     (i_dg_addr),
       .i_dg_read     (i_dg_read),
