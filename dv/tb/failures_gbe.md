@@ -3,12 +3,14 @@
 Cases where the gigabit top-level tests, written from the specification,
 disagree with the RTL or meet a point that the specification leaves open. Each
 entry names its tests and the section of the Otley-DC interface specification
-it rests on. The RTL compared here is the base of the addition, in which the
-package constants, the new ports and the build parameter exist but the units
-do not use them yet, so every entry below is expected to close when the
-gigabit units land. The tests stay listed as known issues until then.
+it rests on. The RTL first compared was the base of the addition, in which
+the package constants, the new ports and the build parameter exist but the
+units do not use them yet. Since then the datagram engine and the `ID` bit
+have landed, which closed G1, G6 and G7. The other entries wait for the port
+latches and the sequencer, and their tests stay listed as known issues until
+then.
 
-## G1. ID bit 12
+## G1. ID bit 12 (closed)
 
 Tests `host_id_def`, `host_map_def`, `host_random*_def`,
 `host_reset_values_def*`, `host_reset_def`, `host_write64_def`,
@@ -59,7 +61,7 @@ s + 2 and high in clock s + 3 (event in clock s + 1, section Port receive
 latches, Gigabit ports). Seen: `o_irq` stays low and `IRQ_STATUS` bit 15 stays
 clear.
 
-## G6. Differences at the other port-0 speed are applied
+## G6. Differences at the other port-0 speed are applied (closed)
 
 Test `gbe_delay_speed_def`.
 
@@ -69,7 +71,7 @@ section Time-datagram engine, Delay and link speed: the difference is dropped,
 `TIME_DIFF` keeps its value and `DG_STATUS` bit 8 is set in clock F. Seen:
 `TIME_DIFF` is written and `DG_STATUS` reads zero.
 
-## G7. A bad frame end that comes early sets SPACING
+## G7. A bad frame end that comes early sets SPACING (closed)
 
 Tests `gbe_fragment_*`.
 
