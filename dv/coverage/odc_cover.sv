@@ -30,7 +30,12 @@ module odc_cover
     input logic                 [              1:0] i_servo_windup_new,
     input logic                                     i_servo_slewed,
     input logic                                     i_servo_integrate,
-    input logic                                     i_servo_hold
+    input logic                                     i_servo_hold,
+    input logic                                     i_port_speed0,
+    input logic                 [MAX_PORTS-1:1]     i_port_speed,
+    input logic                                     i_code_range,
+    input logic                 [MAX_PORTS-1:1]     i_tag_mismatch,
+    input logic                 [    MAX_PORTS-1:0] i_speed_changed
 );
 
   // Monitor states as SERVO_STATUS reads them
@@ -223,6 +228,50 @@ module odc_cover
     step: coverpoint irq_event[IRQ_STEP] iff (active) {bins raised = {1'b1};}
   endgroup
 
+  // Speed pairs of every port conversion, sampled with the SPEED bit it set,
+  // and the gigabit status bits as they are set
+  covergroup cg_gbe with function sample (
+      logic active,
+      logic [MAX_PORTS-1:1] converted,
+      logic speed0,
+      logic [MAX_PORTS-1:1] speed,
+      logic code_range,
+      logic [MAX_PORTS-1:1] mismatch,
+      logic [MAX_PORTS-1:0] changed,
+      logic irq_speed
+  );
+    option.per_instance = 0;
+    port1_pair: coverpoint {speed0, speed[1]} iff (active && converted[1]) {
+      bins slow_slow = {2'b00}; bins slow_gbe = {2'b01}; bins gbe_slow = {2'b10};
+      bins gbe_gbe = {2'b11};
+    }
+    port2_pair: coverpoint {speed0, speed[2]} iff (active && converted[2]) {
+      bins slow_slow = {2'b00}; bins slow_gbe = {2'b01}; bins gbe_slow = {2'b10};
+      bins gbe_gbe = {2'b11};
+    }
+    port3_pair: coverpoint {speed0, speed[3]} iff (active && converted[3]) {
+      bins slow_slow = {2'b00}; bins slow_gbe = {2'b01}; bins gbe_slow = {2'b10};
+      bins gbe_gbe = {2'b11};
+    }
+    port0_speed: coverpoint speed0 iff (active) {bins gbe = {1'b1};}
+    port1_speed: coverpoint speed[1] iff (active) {bins gbe = {1'b1};}
+    port2_speed: coverpoint speed[2] iff (active) {bins gbe = {1'b1};}
+    port3_speed: coverpoint speed[3] iff (active) {bins gbe = {1'b1};}
+    code_range: coverpoint code_range iff (active) {bins set = (1'b0 => 1'b1);}
+    port1_mismatch: coverpoint mismatch[1] iff (active) {bins set = (1'b0 => 1'b1);}
+    port2_mismatch: coverpoint mismatch[2] iff (active) {bins set = (1'b0 => 1'b1);}
+    port3_mismatch: coverpoint mismatch[3] iff (active) {bins set = (1'b0 => 1'b1);}
+    port0_changed: coverpoint changed[0] iff (active) {bins set = (1'b0 => 1'b1);}
+    port1_changed: coverpoint changed[1] iff (active) {bins set = (1'b0 => 1'b1);}
+    port2_changed: coverpoint changed[2] iff (active) {bins set = (1'b0 => 1'b1);}
+    port3_changed: coverpoint changed[3] iff (active) {bins set = (1'b0 => 1'b1);}
+    speed_irq: coverpoint irq_speed iff (active) {bins raised = {1'b1};}
+  endgroup
+
+  // Mark the clock after a port conversion, when its SPEED bit reads
+  logic [MAX_PORTS-1:1] port_converted;
+  always_ff @(posedge i_clk) port_converted <= i_port_local;
+
   cg_sync      sync_points = new();
   cg_latch     latch_points = new();
   cg_monitor   monitor_points = new();
@@ -230,6 +279,7 @@ module odc_cover
   cg_dg_status dg_status_points = new();
   cg_corner    corner_points = new();
   cg_irq       irq_points = new();
+  cg_gbe       gbe_points = new();
 
   // Sample every group at each clock edge
   always @(posedge i_clk) begin
@@ -242,6 +292,8 @@ module odc_cover
     dg_status_points.sample(i_rst_n, i_dg_err_set);
     corner_points.sample(i_rst_n, port_wrap, ref_read_write);
     irq_points.sample(i_rst_n, i_irq_event);
+    gbe_points.sample(i_rst_n, port_converted, i_port_speed0, i_port_speed, i_code_range,
+                      i_tag_mismatch, i_speed_changed, i_irq_event[IRQ_SPEED]);
   end
 
 endmodule
@@ -275,5 +327,10 @@ bind odc_top odc_cover u_cover (
     .i_servo_windup_new(u_servo.windup_new_r),
     .i_servo_slewed    (u_servo.trim_nxt != u_servo.operand_r),
     .i_servo_integrate (u_servo.stage_r[2] && !u_servo.flush),
-    .i_servo_hold      (u_servo.hold)
+    .i_servo_hold      (u_servo.hold),
+    .i_port_speed0     (u_port_latch.speed0),
+    .i_port_speed      (u_port_latch.port_speed),
+    .i_code_range      (u_port_latch.code_range),
+    .i_tag_mismatch    (u_port_latch.port_mismatch),
+    .i_speed_changed   (u_port_latch.speed_changed)
 );
