@@ -1036,13 +1036,16 @@ class odc_frame_model;
   // Host writes that reach the unit at an edge
   // The frame job of a start of frame at edge E takes a DELAY write on the
   // path up to clock E, and the outcome of one in E + 1 to E + 34 is not stated
+  // unless the write leaves DELAY unchanged
   function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
+    logic [31:0] before;
+    before = delay;
     record_delay_speed(at_edge);
     delay = value;
     unsettle(REG_DELAY, at_edge + 1);
     if (!frame_seen) return;
     if (at_edge == frame_sof_edge) frame_comp = frame_t0 - {40'b0, delay};
-    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST)
+    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST && value != before)
       $error("frame model: DELAY write in clock E+%0d of the frame job, whose outcome is not stated",
              at_edge - frame_sof_edge);
   endfunction
