@@ -1038,14 +1038,14 @@ class odc_frame_model;
   // path up to clock E, and the outcome of one in E + 1 to E + 34 is not stated
   // unless the write leaves DELAY unchanged
   function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
-    logic [31:0] before;
-    before = delay;
+    logic [31:0] old_delay;
+    old_delay = delay;
     record_delay_speed(at_edge);
     delay = value;
     unsettle(REG_DELAY, at_edge + 1);
     if (!frame_seen) return;
     if (at_edge == frame_sof_edge) frame_comp = frame_t0 - {40'b0, delay};
-    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST && value != before)
+    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST && value != old_delay)
       $error("frame model: DELAY write in clock E+%0d of the frame job, whose outcome is not stated",
              at_edge - frame_sof_edge);
   endfunction
