@@ -21,6 +21,13 @@ mid-operation, and the budgets of the sequencer, the byte deadline and the new
 64-bit paths. Every case held, and DR-16 and DR-17 are what was left over from
 the earlier design.
 
+The gigabit ports were reviewed the same way before their RTL was written, by a
+reviewer who had no part in them and worked cases through the addition and the
+units it touches: a port that renegotiates its speed between two measurements,
+a port-0 speed change under a locked servo, the shortest gigabit interframe
+gap against the sequencer's spacing, a frame cut a few bytes after its start,
+and the latency error of a trimmed tick. GB-1 to GB-5 are its findings.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -202,3 +209,68 @@ the earlier design.
      - ``servo_offset_diff``, ``servo_offset_update``,
        ``servo_offset_holdover`` and ``frame_tdiff_delivery`` (default and
        minimal builds), which check both clocks against the model
+   * - GB-1
+     - One forwarding constant per port cannot follow a speed change. With
+       ``FWD1`` written for a 1 Gb/s pair and port 1 renegotiated to
+       100 Mb/s, the next ``LOOP1`` is off by the difference of the two
+       forwarding times with no flag, and every delay behind port 1 is wrong.
+       With port 0 slower than port k the forwarding time also depends on the
+       frame length.
+     - High
+     - Each ``FWDk`` has a speed tag in ``FWD_SPEED``. A port job whose
+       captured speeds differ from the tag writes ``RXk`` but not ``LOOPk``
+       and sets TAG_MISMATCH. The specification states that a slower port 0
+       makes the constant hold only for the frame length it was measured at.
+     - ``gbe_speed_change_def`` (tag mismatch, ``RXk`` against the model,
+       ``LOOPk`` kept), ``gbe_mixed_def`` (mixed pairs with matching tags
+       against the model), the port latch unit tests
+   * - GB-2
+     - At 1 Gb/s the interframe gap seen by a receiver can shrink to 8 bytes,
+       so the next start of frame can come 72 clocks after the last
+       check-sequence byte. A frame-processing unit that raises the frame end
+       32 clocks after that byte leaves 40 clocks, and every difference is
+       dropped with SPACING. The reference point of the start-of-frame
+       latency was not stated.
+     - Medium
+     - The frame starts at the first byte after the delimiter. At 1 Gb/s the
+       frame end must come no more than 24 clocks after the last
+       check-sequence byte, which keeps 48 clocks, and the specification
+       states it as a requirement on the frame-processing unit.
+     - ``line_gap_gbe``: 8-byte gaps and a 24-clock frame-end lag on every
+       node, no SPACING bit and every difference applied
+   * - GB-3
+     - A port-0 speed change leaves ``DELAY`` stale. The true delay changes by
+       the difference in PHY and forwarding latency, the servo pulls system
+       time and SYNC0 toward the wrong time, and the host sees only an unlock
+       or a phase alarm.
+     - Medium
+     - Each port keeps the speed of its last start of frame and sets
+       SPEED_CHANGED with the ``IRQ_SPEED`` interrupt on a change. The
+       datagram engine records the port-0 speed with each ``DELAY`` write and
+       drops, with the ``DG_STATUS`` bit SPEED, the difference of a frame at
+       the other speed. Nothing is dropped before the first ``DELAY`` write.
+     - ``gbe_delay_speed_def`` (drops, the status bit, a new ``DELAY`` by host
+       and by datagram, the write in the start-of-frame clock),
+       ``gbe_speed_change_def`` (SPEED_CHANGED and its interrupt clock),
+       ``line_speed_gbe`` (lock, speed change, drops, new ``DELAY``, relock)
+   * - GB-4
+     - A gigabit frame cut a few bytes after its start of frame ends bad about
+       26 clocks later. It set SPACING and fired the spacing assertion,
+       although a bad end requests nothing and commits nothing.
+     - Low
+     - The 42-clock minimum from start of frame to frame end applies to good
+       ends only. An earlier bad end sets BAD_FRAME alone, and the assertion
+       checks good ends only.
+     - ``gbe_fragment_def``, ``_min`` and ``_nogbe``, the datagram engine unit
+       tests (early bad and early good ends)
+   * - GB-5
+     - The latency error of a trimmed clock was a third of its true value. At
+       the clamp a tick moves by 0.94 ps, so three ticks give 2.8 ps and four
+       ticks 3.75 ps, and the loop model's bound on two 100 Mb/s stamps could
+       be exceeded.
+     - Low
+     - The specification states 0.94 ps per tick and the error of each stamp,
+       and the loop model takes its measurement bound per speed pair.
+     - The loop model on every line run, among them ``line_accuracy_def`` and
+       ``line_accuracy_gbe``, and ``gbe_trim_clamp_def``, a gigabit stamp
+       with the trim at both clamps checked to the bit
