@@ -147,6 +147,11 @@ module tb_port_latch
             seq_val = '{t, t - op.b, t - op.c};
           end else begin
             ts_t loop;
+
+            // Check the loop mode requested against the build
+            check(op.mode[0] == LOOP_DIFF_EN, $sformatf(
+                  "job %0d mode[0] %b, LOOP_DIFF_EN %0d", seq_job, op.mode[0], LOOP_DIFF_EN));
+
             t = {32'b0, 40'(conv_ts(op.a, op.code, op.gbe))};
             loop = {32'b0, 40'(t - op.b)} - op.c;
             seq_val = '{t, loop, {32'b0, 40'(t - op.d)}};
