@@ -552,3 +552,16 @@ register is reset) and M42 (a LATCH operand default that the sequencer masks,
 on the LATCH unit and the sequencer as the top level joins them). Each proof
 setup was checked against a planted fault that is not equivalent, which it
 rejects. No row is waived.
+
+Twelve more rows (M54 to M65) were drawn with the seed ``otley-dc-gbe`` over the
+lines that the gigabit ports added or changed since release 1.0, six in control
+logic and six in data logic. They were drawn per file, because the split of the
+port latches into slot, speed and register units moved most of their lines, and
+each file got a share in proportion to its eligible changed lines. Run on their
+own by ``dv/mutants/run_mutants.sh``, all twelve are killed by their tests, and
+none is waived or proved equivalent. M56 (the operand default of a port slot,
+which sets ``mode[0]`` in a build without loop differences) first survived,
+because the port job then only ran the two operations of a loop difference that
+the slot ignores. The port latch
+unit testbench now checks that every port job requests ``mode[0]`` equal to
+``LOOP_DIFF_EN``, and kills it.
