@@ -1,4 +1,4 @@
-# M42: LATCH operand fields outside a and code set to ones instead of zeros
+# M66: LATCH operand fields outside a and code set to ones instead of zeros
 # The LATCH unit's operands reach only the sequencer, which reads a and code of a LATCH job and masks the
 # rest, so the LATCH unit and the sequencer, joined as the top level joins them, must behave the same with
 # every other source left free. The default build's parameters (both LATCH inputs, fine codes) are used.
