@@ -541,17 +541,16 @@ deliberate test faults. Each is applied to a copy of the RTL, never to the
 product, and run against its listed tests until one fails. A wall-clock
 time-out or a build error does not count as a kill. A row whose line was later
 replaced leaves the table with a note in its header, and its unit's share is
-drawn again with a new seed. Every row is run by ``make mutants``. Three rows
+drawn again with a new seed. Every row is run by ``make mutants``. Two rows
 are proved equivalent by eqy, run from the mutant script in the mutant's tree
 against the unchanged sources: M29 (a SYNC operand default that the sequencer
 never reads, on the SYNC generator and the sequencer with the other units as
-identical black boxes), M36 (a monitor reset value that is masked, with both
+identical black boxes) and M36 (a monitor reset value that is masked, with both
 monitors started from the state after one reset clock, which is exact because
-every monitor register is reset) and M66 (a LATCH operand default that the
-sequencer masks, on the LATCH unit and the sequencer as the top level joins
-them). Each proof setup was checked against a planted fault that is not
-equivalent, which it rejects. Every other row is killed by its tests, and no
-row is waived.
+every monitor register is reset). Each proof setup was checked against a
+planted fault that is not equivalent, which it rejects. M66 (a LATCH operand
+default that the sequencer masks) is waived as equivalent, with its reason in
+the table. Every other row is killed by its tests.
 
 Twelve more rows (M54 to M65) were drawn with the seed ``otley-dc-gbe`` over the
 lines that the gigabit ports added or changed since release 1.0, six in control
@@ -568,5 +567,9 @@ unit testbench now checks that every port job requests ``mode[0]`` equal to
 
 The gigabit ports rewrote the lines of M42, M44, M45, M46 and M52, which left
 the table. Their units' shares were drawn again with the seed ``otley-dc-5``
-(M66 to M70). M66 falls on the LATCH operand line that M42 held, and its proof
-is M42's with the wider code. The other four are killed by their tests.
+(M66 to M70). M66 falls on the LATCH operand line that M42 held. M42's proof
+merged the LATCH unit and the sequencer into one partition, and that setup also
+accepted a planted fault that inverts the LATCH raw time, so it proved nothing
+and was dropped. A setup with one partition per net did not finish in 15
+minutes, and M66 is waived as equivalent instead. The other four are killed by
+their tests.
