@@ -23,10 +23,19 @@ FREERUN, ACQUIRE, TRACK, HOLDOVER = 0, 1, 2, 3
 STATE_NAMES = ("free-run", "acquire", "track", "holdover")
 
 # Largest error of a recorded difference against the unquantized one, in 2^-8 ns:
-# whole-ns truncation of the inserted time read as its middle (128), the middle of
-# the phase-code interval at both stamps (2 x 15), the 8-bit fraction of both
-# stamps (2 x 1) and the latency counted in nominal ticks (1)
-MEASURE_MAX = 128 + 2 * 15 + 2 * 1 + 1
+# whole-ns truncation of the inserted time read as its middle (128), rounding (1),
+# and for each of the two port-0 stamps half a phase-code step, 1 for the 8-bit
+# fraction and 1 for the latency counted in nominal ticks (at most 2.8 ps at
+# 100 Mb/s and 3.75 ps at 1 Gb/s with the trim at the clamp)
+TRUNCATION = 128
+HALF_STEP = {0: 15, 1: 8}
+STAMP_MAX = {speed: half + 1 + 1 for speed, half in HALF_STEP.items()}
+
+
+def measure_max(speed_ref, speed):
+    """Bound of the speed pair: 163 at 100 Mb/s, 156 mixed, 149 at 1 Gb/s."""
+    return TRUNCATION + STAMP_MAX[speed_ref] + STAMP_MAX[speed] + 1
+
 
 # Rounding of the double-precision model against an integer trim
 ROUNDING = 1.0
@@ -41,7 +50,7 @@ SCENARIO_KEYS = ("cycle_ns", "acq_p", "acq_i", "trk_p", "trk_i", "slew_acq", "sl
                  "clamp", "lock_thresh", "unlock_thresh", "lock_count", "ref_timeout")
 SCENARIO_COLUMNS = ("cycle", "t_true_ns")
 NODE_COLUMNS = ("update", "cycle", "t_sof_ref_ns", "t_sof_ns", "t_apply_ns", "e", "trim_before",
-                "trim", "state", "x_ps")
+                "trim", "state", "x_ps", "gbe_ref", "gbe", "delay")
 
 
 class RecordError(Exception):
@@ -91,7 +100,8 @@ def read_table(path, columns):
 # scenario.csv holds the run's settings as "# key=value" lines and one row per cycle with
 # the oscillator offsets in force from its t_true_ns on. node<n>.csv holds one row per
 # applied difference of follower n, with the trims sampled at the time base's input two
-# and SERVO_LATENCY clocks after the difference, and x_ps the true error at t_sof_ref_ns.
+# and SERVO_LATENCY clocks after the difference, x_ps the true error at t_sof_ref_ns,
+# the speed bits of the reference's and the follower's port-0 stamps, and DELAY.
 def read_records(folder):
     params, cycles = read_table(os.path.join(folder, "scenario.csv"), SCENARIO_COLUMNS)
     missing = [key for key in SCENARIO_KEYS if key not in params]
@@ -119,6 +129,9 @@ def read_records(folder):
             raise RecordError(f"node{node}.csv: update times do not increase")
         if np.any((record["state"] < 0) | (record["state"] > 3)):
             raise RecordError(f"node{node}.csv: state out of range")
+        for column in ("gbe_ref", "gbe"):
+            if np.any((record[column] != 0) & (record[column] != 1)):
+                raise RecordError(f"node{node}.csv: {column} is not a speed bit")
         followers[node] = record
     return scenario, cycles, followers
 
@@ -286,7 +299,6 @@ def closed_loop(scenario, oscillators, record, node, states, presets, first, ste
     first, and the bound on the RTL's distance from it at each of the next steps updates."""
     servo = Servo(scenario)
     limit = servo.clamp
-    delay_ns = (scenario[f"delay{node}"] - scenario["delay0"]) / E_PER_NS
     trim_reference = scenario["trim0"]
     apply_lag = (SERVO_LATENCY + 1) * TICK_NS
 
@@ -312,12 +324,13 @@ def closed_loop(scenario, oscillators, record, node, states, presets, first, ste
             d_x = sens.zero()
 
         # Measure without quantization
+        delay_ns = (record["delay"][k] - scenario["delay0"]) / E_PER_NS
         ppm = oscillators.ppm_at(node, t_ref)
         rate = (1.0 + ppm * 1e-6) * (1.0 + trim * TRIM_NS / TICK_NS)
         path = record["t_sof_ns"][k] - t_ref
         e = (x + path * rate - delay_ns) * E_PER_NS
         gain = TRIM_NS / TICK_NS * (1.0 + ppm * 1e-6)
-        d_e = (d_x + d_trim * path * gain) * E_PER_NS + sens.source(MEASURE_MAX)
+        d_e = (d_x + d_trim * path * gain) * E_PER_NS + sens.source(pair_bound(record, k))
 
         # Update, following the deviation through each saturation
         p, i, slew = gains(scenario, states[k])
@@ -406,11 +419,15 @@ def shadow(scenario, oscillators, record, node, states, presets, before):
     return deviation, worst_bound, excess, checks
 
 
+def pair_bound(record, k):
+    return measure_max(int(record["gbe_ref"][k]), int(record["gbe"][k]))
+
+
 def measurement_errors(scenario, oscillators, record, node):
     """Recorded difference against the recorded true error, in 2^-8 ns."""
-    delay_ns = (scenario[f"delay{node}"] - scenario["delay0"]) / E_PER_NS
     errors = np.zeros(len(record["e"]))
     for k in range(len(errors)):
+        delay_ns = (record["delay"][k] - scenario["delay0"]) / E_PER_NS
         t_ref = record["t_sof_ref_ns"][k]
         ppm = oscillators.ppm_at(node, t_ref)
         rate = (1.0 + ppm * 1e-6) * (1.0 + record["trim_before"][k] * TRIM_NS / TICK_NS)
@@ -437,8 +454,8 @@ def main():
     nodes = len(followers) + 1
     oscillators = Oscillators(cycles, nodes)
     print(f"loop model: {len(cycles['cycle'])} cycles of {scenario['cycle_ns']} ns, "
-          f"{nodes - 1} followers, measurement bound {MEASURE_MAX} x 2^-8 ns, "
-          f"closed loop over {HORIZON} updates")
+          f"{nodes - 1} followers, measurement bound {measure_max(0, 0)}, {measure_max(1, 0)} or "
+          f"{measure_max(1, 1)} x 2^-8 ns by speed pair, closed loop over {HORIZON} updates")
 
     passed = True
     for node, record in followers.items():
@@ -464,12 +481,19 @@ def main():
                   f"bound {bound[k]:.0f}")
         passed &= ok
 
-        # Hold each difference to the recorded true error
+        # Hold each difference to the recorded true error, with the bound of its speed pair
         errors = measurement_errors(scenario, oscillators, record, node)
-        worst = float(np.abs(errors).max())
-        ok = worst <= MEASURE_MAX
-        print(f"  measurement: largest error of e against the true error {worst:.1f} x 2^-8 ns, "
-              f"bound {MEASURE_MAX} -> {verdict(ok)}")
+        bounds = np.array([pair_bound(record, k) for k in range(len(errors))])
+        ok = bool(np.all(np.abs(errors) <= bounds))
+        for pair in sorted({(int(a), int(b)) for a, b in zip(record["gbe_ref"], record["gbe"])}):
+            chosen = (record["gbe_ref"] == pair[0]) & (record["gbe"] == pair[1])
+            names = "/".join("1G" if speed else "100M" for speed in pair)
+            print(f"  measurement at {names}: {int(chosen.sum())} updates, largest error of e against "
+                  f"the true error {np.abs(errors[chosen]).max():.1f} x 2^-8 ns, bound "
+                  f"{measure_max(*pair)}")
+        for k in np.nonzero(np.abs(errors) > bounds)[0][:5]:
+            print(f"    update {k}: error {errors[k]:.1f}, bound {bounds[k]}")
+        print(f"  measurement -> {verdict(ok)}")
         passed &= ok
 
         # Run the closed loop from every recorded start

@@ -14,12 +14,23 @@ logic   [31:0] trim_seen  [NODES];
 logic   [31:0] last_tdiff [NODES];
 bit     records_on;
 logic   [63:0] master_estimate;
+bit     speed_record [NODES];
 
 // Line layout and the servo settings of the specification's table
 task automatic line_defaults(int cycle);
+  string link;
   cable_ns = '{12.55, 27.35, 51.85};
   proc_ns = '{300.0, 310.0, 330.0};
   ret_ns = '{140.0, 150.0, 160.0};
+
+  // Forward a tenth as long between two gigabit links
+  proc_gbe_ns = '{30.0, 31.0, 33.0};
+  ret_gbe_ns = '{14.0, 15.0, 16.0};
+  if (!$value$plusargs("LINK=%s", link)) link = "100m";
+  if (link != "100m" && link != "gbe") $fatal(1, "+LINK=%s: use 100m or gbe", link);
+  foreach (link_gbe[n]) link_gbe[n] = link == "gbe";
+  end_lag_clocks = 12;
+  gap_mode = 1'b0;
   osc_nominal = '{100.0, -50.0, 35.0};
   wander_step_ppm = 0.002;
   cycle_ns = cycle;
@@ -73,6 +84,7 @@ task automatic line_open_records();
   $fdisplay(scenario_fd, "# ref_timeout=%0d", ref_timeout);
   for (int n = 0; n < NODES; n++) $fdisplay(scenario_fd, "# ppm%0d=%.6f", n, osc_nominal[n]);
   $fdisplay(scenario_fd, "# wander_step_ppm=%.6f", wander_step_ppm);
+  for (int n = 0; n < NODES; n++) $fdisplay(scenario_fd, "# link_gbe%0d=%0d", n, link_gbe[n]);
   for (int n = 0; n < NODES; n++) $fdisplay(scenario_fd, "# delay%0d=%0d", n, delay_reg[n]);
   $fdisplay(scenario_fd, "# trim0=%0d", int'(signed'(node_trim[0])));
   for (int n = 1; n < NODES; n++) $fdisplay(scenario_fd, "# state_init%0d=%0d", n, servo_state[n]);
@@ -82,7 +94,8 @@ task automatic line_open_records();
     path = $sformatf("%s/node%0d.csv", out_dir, n);
     node_fd[n] = $fopen(path, "w");
     chk.check(node_fd[n] != 0, $sformatf("record file %s opened", path));
-    $fdisplay(node_fd[n], "update,cycle,t_sof_ref_ns,t_sof_ns,t_apply_ns,e,trim_before,trim,state,x_ps,err_ps");
+    $fdisplay(node_fd[n],
+              "update,cycle,t_sof_ref_ns,t_sof_ns,t_apply_ns,e,trim_before,trim,state,x_ps,err_ps,gbe_ref,gbe,delay");
   end
   records_on = 1'b1;
 endtask
@@ -137,9 +150,11 @@ task automatic line_sample_cycle(real t_start);
 endtask
 
 // One cycle of the master: the reference write (optional), reads of each
-// follower's time and difference, error samples, then a poll of each follower
+// follower's time and difference, error samples, then a poll of each follower.
+// With gaps the reads follow in a second frame after the shortest gap.
 task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
   line_frame    frame;
+  line_frame    reads;
   line_datagram dg_ref;
   real          t_start;
   real          x_ns   [NODES];
@@ -148,6 +163,8 @@ task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
   line_begin_cycle(cycle);
   t_start = $realtime;
   frame = new(cycle);
+  if (gap_mode) reads = new(cycle);
+  else reads = frame;
 
   // Reference read and the followers' writes in one datagram
   if (with_ref) begin
@@ -158,12 +175,13 @@ task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
   end
   for (int n = 1; n < NODES; n++) begin
     line_datagram dg;
-    dg = frame.add(REG_SYSTIME_LO, 8);
+    dg = reads.add(REG_SYSTIME_LO, 8);
     dg.rd[n] = 1'b1;
-    dg = frame.add(REG_TIME_DIFF, 4);
+    dg = reads.add(REG_TIME_DIFF, 4);
     dg.rd[n] = 1'b1;
   end
-  line_send(frame);
+  line_send(frame, t_start);
+  if (gap_mode) line_send(reads, t_start + real'(frame.end_byte - 1 + GAP_BYTES) * BYTE_NS_GBE);
 
   fork
     line_sample_cycle(t_start);
@@ -171,8 +189,9 @@ task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
       line_wait_until(frame.sof_true[0]);
       for (int n = 1; n < NODES; n++) if (!line_error(n, x_ns[n])) x_ns[n] = 0.0;
       line_wait_frame(frame);
+      line_wait_frame(reads);
       clk_rst[NODES-1].clocks(SERVO_LATENCY + 40);
-      line_poll(frame, with_ref, ref_rw, x_ns);
+      line_poll(frame, reads, with_ref, ref_rw, x_ns);
     end
   join
   if (with_ref) master_estimate = frame.value_of(dg_ref) + 64'(cycle_ns);
@@ -180,7 +199,7 @@ task automatic line_cycle(bit with_ref, bit ref_rw = 1'b0);
 endtask
 
 // Read each follower after the frame and record its update
-task automatic line_poll(line_frame frame, bit with_ref, bit ref_rw, real x_ns[NODES]);
+task automatic line_poll(line_frame frame, line_frame reads, bit with_ref, bit ref_rw, real x_ns[NODES]);
   logic [31:0] ref_tdiff;
   for (int n = 0; n < NODES; n++) begin
     automatic int node = n;
@@ -195,15 +214,6 @@ task automatic line_poll(line_frame frame, bit with_ref, bit ref_rw, real x_ns[N
   wait fork;
   foreach (servo_state[n]) servo_state[n] = int'(servo_status[n][1:0]);
 
-  // Reads of each follower's time difference return the previous one
-  for (int n = 1; n < NODES; n++) begin
-    logic [31:0] read_back;
-    read_back = frame.value_of(frame.dgs[with_ref ? 2 * n : 2 * n - 1])[31:0];
-    chk.check(read_back === last_tdiff[n],
-              $sformatf("node %0d frame %0d: TIME_DIFF read by datagram 0x%08h, expected 0x%08h", n,
-                        frame.cycle, read_back, last_tdiff[n]));
-  end
-
   // The reference steers nothing
   chk.check(updates[0].size() == 0, $sformatf("frame %0d: the reference applied no difference", frame.cycle));
   updates[0].delete();
@@ -213,7 +223,11 @@ task automatic line_poll(line_frame frame, bit with_ref, bit ref_rw, real x_ns[N
   end
 
   for (int n = 1; n < NODES; n++) begin
-    int expected_count = with_ref ? 1 : 0;
+    int          expected_count;
+    logic [31:0] read_back;
+    logic [31:0] tdiff_before;
+    expected_count = (with_ref && !line_speed_drop(n, frame)) ? 1 : 0;
+    tdiff_before = last_tdiff[n];
     chk.check(updates[n].size() == expected_count,
               $sformatf("node %0d frame %0d: %0d applied differences, expected %0d", n, frame.cycle,
                         updates[n].size(), expected_count));
@@ -228,12 +242,20 @@ task automatic line_poll(line_frame frame, bit with_ref, bit ref_rw, real x_ns[N
                    trim_seen[n], update.trim);
       if (!line_error(n, err_ns)) err_ns = 0.0;
       if (records_on)
-        $fdisplay(node_fd[n], "%0d,%0d,%.6f,%.6f,%.6f,%0d,%0d,%0d,%0d,%.6f,%.6f", update_index[n],
+        $fdisplay(node_fd[n], "%0d,%0d,%.6f,%.6f,%.6f,%0d,%0d,%0d,%0d,%.6f,%.6f,%0d,%0d,%0d", update_index[n],
                   frame.cycle, frame.sof_true[0], frame.sof_true[n], update.t_apply,
                   int'(signed'(update.e)), int'(signed'(update.trim_before)), int'(signed'(update.trim)),
-                  servo_state[n], x_ns[n] * 1000.0, err_ns * 1000.0);
+                  servo_state[n], x_ns[n] * 1000.0, err_ns * 1000.0, GBE_EN && frame.sof_gbe[0],
+                  GBE_EN && frame.sof_gbe[n], delay_reg[n]);
       update_index[n]++;
     end
+
+    // A read in the frame of the reference write returns the previous
+    // difference, and one in the frame after it the new one
+    read_back = reads.value_of(reads.dgs[(with_ref && !gap_mode) ? 2 * n : 2 * n - 1])[31:0];
+    chk.check(read_back === (gap_mode ? last_tdiff[n] : tdiff_before),
+              $sformatf("node %0d frame %0d: TIME_DIFF read by datagram 0x%08h, expected 0x%08h", n,
+                        frame.cycle, read_back, gap_mode ? last_tdiff[n] : tdiff_before));
   end
 endtask
 
@@ -450,6 +472,7 @@ task automatic line_accuracy();
   end
   if (FINE_EN) line_check_jitter(t_from, $realtime, 4, 490);
   else line_check_clock_jitter(t_from, $realtime, 4, 490);
+  line_check_frame_timing(1'b0);
   line_run_model();
 endtask
 
@@ -474,6 +497,7 @@ task automatic line_lock();
     chk.note($sformatf("node %0d: error under 2 ns from cycle %0d on", n, lock_at));
     chk.check(lock_at >= 0 && lock_at <= 400, $sformatf("node %0d: locked in %0d cycles, at most 400", n, lock_at));
   end
+  line_check_frame_timing(1'b0);
   line_run_model();
 endtask
 
@@ -574,5 +598,174 @@ task automatic line_ref_rw();
   for (int n = 1; n < NODES; n++)
     chk.check(servo_state[n] == 2 && cycle_peak[n] < 2.0,
               $sformatf("node %0d: tracking under 2 ns (state %0d, %.3f ns)", n, servo_state[n], cycle_peak[n]));
+  line_run_model();
+endtask
+
+// Gigabit frame ends: the lag after the last check-sequence byte and the
+// clocks left to the next port-0 start of frame, which must keep the spacing
+function automatic void line_check_frame_timing(bit shortest_gap);
+  for (int n = 0; n < NODES; n++) begin
+    if (!link_gbe[n]) continue;
+    chk.note($sformatf("node %0d: frame end at most %.2f clocks after the last check-sequence byte, next start of frame at least %0d clocks after a frame end",
+                       n, end_lag_max[n], end_to_sof_min[n]));
+    chk.check(end_lag_max[n] <= real'(end_lag_clocks),
+              $sformatf("node %0d: frame-end lag %.2f clocks, at most %0d", n, end_lag_max[n], end_lag_clocks));
+    chk.check(end_to_sof_min[n] >= 42,
+              $sformatf("node %0d: %0d clocks from a frame end to the next start of frame, at least 42", n,
+                        end_to_sof_min[n]));
+    if (shortest_gap) begin
+      chk.check(end_lag_max[n] > real'(end_lag_clocks - 1),
+                $sformatf("node %0d: frame-end lag %.2f clocks reaches %0d", n, end_lag_max[n], end_lag_clocks));
+      chk.check(end_to_sof_min[n] <= 50,
+                $sformatf("node %0d: %0d clocks from a frame end to the next start of frame, the shortest gap gives 48 to 50",
+                          n, end_to_sof_min[n]));
+    end
+  end
+endfunction
+
+// Read DG_STATUS on every node and compare it with the bits expected
+task automatic line_check_dg_status(string when, logic [31:0] expected[NODES]);
+  logic [31:0] status[NODES];
+  for (int n = 0; n < NODES; n++) begin
+    automatic int node = n;
+    fork
+      line_read(node, REG_DG_STATUS, status[node]);
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < NODES; n++)
+    chk.check(status[n] === expected[n],
+              $sformatf("node %0d %s: DG_STATUS 0x%03h, expected 0x%03h (SPACING is bit 1, SPEED bit 8)", n,
+                        when, status[n], expected[n]));
+endtask
+
+// Gigabit frames in pairs with an 8-byte gap and the latest frame end: no
+// spacing error and every difference applied
+task automatic line_gap();
+  int          taken;
+  logic [31:0] none[NODES];
+  if (!line_all_gbe()) $fatal(1, "line_gap runs with every link at 1 Gb/s (+LINK=gbe)");
+  foreach (none[n]) none[n] = '0;
+  line_setup(31250, 0);
+  gap_mode = 1'b1;
+  end_lag_clocks = 24;
+  chk.note("reads follow each reference frame after an 8-byte gap; frame end 24 clocks after the last check-sequence byte");
+  for (int c = 0; c < 600; c++) begin
+    line_cycle(1'b1);
+    line_progress(c, 600);
+    if (c % 100 == 99) line_check_dg_status($sformatf("after cycle %0d", c), none);
+  end
+  for (int n = 1; n < NODES; n++)
+    chk.check(servo_state[n] == 2 && cycle_peak[n] < 2.0,
+              $sformatf("node %0d: tracking under 2 ns (state %0d, %.3f ns)", n, servo_state[n], cycle_peak[n]));
+  line_check_frame_timing(1'b1);
+  line_run_model();
+endtask
+
+// RX_STATUS speed bits and IRQ_SPEED on every node against the model
+task automatic line_check_speed_bits(string when);
+  logic [31:0] rx_status [NODES];
+  logic [31:0] irq_status[NODES];
+  for (int n = 0; n < NODES; n++) begin
+    automatic int node = n;
+    fork
+      begin
+        line_read(node, REG_RX_STATUS, rx_status[node]);
+        line_read(node, REG_IRQ_STATUS, irq_status[node]);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < NODES; n++) begin
+    chk.check_eq($sformatf("node %0d %s: RX_STATUS SPEED_CHANGED", n, when), rx_status[n][27:24],
+                 speed_changed[n]);
+    chk.check_eq($sformatf("node %0d %s: IRQ_STATUS IRQ_SPEED", n, when), irq_status[n][IRQ_SPEED],
+                 |speed_changed[n]);
+    chk.check_eq($sformatf("node %0d %s: o_irq with only IRQ_SPEED enabled", n, when), vif[n].irq,
+                 |speed_changed[n]);
+  end
+endtask
+
+// Lock at 1 Gb/s, then the link to the last follower drops to 100 Mb/s: its
+// differences are dropped until the master measures again and writes DELAY
+task automatic line_speed();
+  int          taken;
+  int          from;
+  int          last;
+  int          relock[NODES];
+  int          track_at[NODES];
+  logic [31:0] loop_seen[NODES];
+  longint      local_ts[NODES];
+  logic [31:0] expected[NODES];
+  if (!line_all_gbe()) $fatal(1, "line_speed starts with every link at 1 Gb/s (+LINK=gbe)");
+  last = NODES - 1;
+  line_setup(31250, 0);
+  line_settle(1000, 2.0, 50, taken);
+  chk.check(taken > 0, $sformatf("both followers tracking under 2 ns after %0d cycles", taken));
+  for (int n = 0; n < NODES; n++) line_write(n, REG_IRQ_ENABLE, 32'(1) << IRQ_SPEED);
+  clk_rst[0].clocks(10);
+  line_check_speed_bits("at 1 Gb/s");
+
+  // Drop the link and check the flags of the first frame
+  chk.note($sformatf("link %0d drops to 100 Mb/s", last));
+  link_gbe[last] = 1'b0;
+  foreach (expected[n]) expected[n] = '0;
+  expected[last][8] = 1'b1;
+  for (int c = 0; c < 4; c++) begin
+    line_cycle(1'b1);
+    chk.note($sformatf("cycle %0d at 100 Mb/s: error %.3f / %.3f ns, state %0d / %0d", c, last_error[1],
+                       last_error[2], servo_state[1], servo_state[2]));
+    if (c == 0) begin
+      chk.check(speed_changed[last][0] && speed_changed[last-1][1],
+                "the model flags the speed change on both ends of the link");
+      line_check_speed_bits("after the speed change");
+      for (int n = 0; n < NODES; n++) begin
+        if (speed_changed[n] == 4'h0) continue;
+        line_write(n, REG_RX_STATUS, 32'(speed_changed[n]) << 24);
+        line_write(n, REG_IRQ_STATUS, 32'(1) << IRQ_SPEED);
+        speed_changed[n] = 4'h0;
+      end
+      clk_rst[0].clocks(10);
+      line_check_speed_bits("after clearing");
+    end
+    line_check_dg_status($sformatf("in cycle %0d with DELAY stale", c), expected);
+    line_write(last, REG_DG_STATUS, 32'h1FF);
+  end
+
+  // Measure once with the old tags, which leaves LOOP1 unchanged where the speeds changed
+  chk.note("master measures with the forwarding tags of 1 Gb/s");
+  line_measure_frame(0, loop_seen, local_ts);
+  chk.check(tag_mismatch[last-1][1], $sformatf("node %0d: TAG_MISMATCH of port 1 expected", last - 1));
+  for (int n = 0; n < NODES; n++) begin
+    if (tag_mismatch[n] == 4'h0) continue;
+    line_write(n, REG_RX_STATUS, 32'(tag_mismatch[n]) << 20);
+    tag_mismatch[n] = 4'h0;
+  end
+
+  // Measure with the constants of the new speeds and write DELAY alone
+  chk.note("master writes the forwarding constants of the new speeds and measures again");
+  for (int n = 0; n < NODES; n++) line_write_forwarding(n);
+  line_measure_delays(0);
+  line_write_delays(1'b0);
+  expected[last] = '0;
+
+  chk.note("differences applied again");
+  from = peak_history[1].size();
+  foreach (track_at[n]) track_at[n] = -1;
+  for (int c = 0; c < 600; c++) begin
+    line_cycle(1'b1);
+    for (int n = 1; n < NODES; n++) if (track_at[n] < 0 && servo_state[n] == 2) track_at[n] = c;
+    line_progress(c, 600);
+  end
+  line_check_dg_status("after the new DELAY", expected);
+  for (int n = 1; n < NODES; n++) begin
+    relock[n] = line_lock_cycle(n, from, 2.0);
+    chk.note($sformatf("node %0d: under 2 ns from cycle %0d after the new DELAY, tracking from cycle %0d, state %0d",
+                       n, relock[n], track_at[n], servo_state[n]));
+    chk.check(relock[n] >= 0 && relock[n] <= 400, $sformatf("node %0d: relocked in %0d cycles, at most 400", n,
+                                                            relock[n]));
+    chk.check(servo_state[n] == 2, $sformatf("node %0d: tracking again (state %0d)", n, servo_state[n]));
+  end
+  line_check_frame_timing(1'b0);
   line_run_model();
 endtask

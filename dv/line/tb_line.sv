@@ -213,8 +213,8 @@ module tb_line;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = {"build/line/", test_name};
     chk.test_name = test_name;
-    $display("tb_line: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d",
-             test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN);
+    $display("tb_line: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d GBE_EN %0d",
+             test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, GBE_EN);
 
     found = 1'b1;
     case (test_name)
@@ -224,6 +224,8 @@ module tb_line;
       "line_jitter": line_jitter();
       "line_holdover": line_holdover();
       "line_ref_rw": line_ref_rw();
+      "line_gap": line_gap();
+      "line_speed": line_speed();
       default: found = 1'b0;
     endcase
     if (!found) $fatal(1, "unknown test %s", test_name);
