@@ -405,6 +405,7 @@ task automatic line_fpu(int n, line_frame frame);
   // End the frame: at 1 Gb/s the lag counts from the last check-sequence byte at the PHY
   if (frame.sof_gbe[n]) begin
     real t_last;
+    real lag;
     t_last = frame.sof_true[n] + real'(frame.end_byte - 1) * BYTE_NS_GBE;
     line_wait_until(t_last);
     end_edge = vif[n].cycle + longint'(end_lag_clocks);
@@ -412,7 +413,10 @@ task automatic line_fpu(int n, line_frame frame);
     vif[n].dg_frame_end = 1'b1;
     vif[n].dg_frame_ok = 1'b1;
     @(negedge vif[n].clk);
-    if ((edge_last[n] - t_last) / TICK_NS > end_lag_max[n]) end_lag_max[n] = (edge_last[n] - t_last) / TICK_NS;
+
+    // Count the lag in the node's own clocks
+    lag = (edge_last[n] - t_last) / (edge_last[n] - edge_prev[n]);
+    if (lag > end_lag_max[n]) end_lag_max[n] = lag;
   end else begin
     end_edge = line_byte_slot(frame, n, frame.end_byte);
     clk_rst[n].before_edge(end_edge);
