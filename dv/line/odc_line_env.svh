@@ -655,7 +655,7 @@ endfunction
 
 // One armed frame on every node, read back once every port has seen it
 task automatic line_measure_frame(int m, output logic [31:0] loop_seen[NODES],
-                                  output longint local_ts[NODES]);
+                                  output longint local_ts[NODES], output real t_sent);
   line_frame    frame;
   line_datagram dg;
   logic [63:0]  rx0   [NODES];
@@ -666,7 +666,8 @@ task automatic line_measure_frame(int m, output logic [31:0] loop_seen[NODES],
   frame = new(next_cycle);
   dg = frame.add(REG_RX_ARM, 4, 64'h0);
   foreach (dg.wr[n]) dg.wr[n] = 1'b1;
-  line_send(frame, $realtime);
+  t_sent = $realtime;
+  line_send(frame, t_sent);
   line_wait_frame(frame);
   if (NUM_PORTS > 1) for (int n = 0; n < NODES - 1; n++) wait (frame.back_seen[n]);
   clk_rst[0].clocks(200);
@@ -697,29 +698,43 @@ task automatic line_measure_delays(longint extra_offset_ns);
   longint      loop_sum[NODES];
   logic [31:0] loop_seen[NODES];
   longint      local_ts[NODES];
+  longint      first_ts;
+  real         t_sent;
+  real         t_first;
+  real         rate;
   real         loop_mean[NODES];
   real         segment[NODES];
   real         delay[NODES];
   foreach (loop_sum[n]) loop_sum[n] = 0;
   chk.note($sformatf("delay measurement over %0d armed frames", MEASURE_FRAMES));
   for (int m = 0; m < MEASURE_FRAMES; m++) begin
-    line_measure_frame(m, loop_seen, local_ts);
+    line_measure_frame(m, loop_seen, local_ts, t_sent);
     for (int n = 0; n < NODES - 1; n++) loop_sum[n] += longint'(signed'(loop_seen[n]));
+    if (m == 0) begin
+      first_ts = local_ts[0];
+      t_first  = t_sent;
+    end
   end
+
+  // Scale the slaves' forwarding times, known in ns of the master's clock, to
+  // the reference's clock that measures the loops. A store-and-forward return of
+  // 5 us at 100 ppm would otherwise put 0.25 ns into the delay.
+  rate = real'(local_ts[0] - first_ts) / 256.0 / (t_sent - t_first);
+  chk.note($sformatf("reference clock %.2f ppm from the master's clock", (rate - 1.0) * 1.0e6));
 
   // Segment delays from the loops, with the slaves' own forwarding delays
   for (int n = 0; n < NODES; n++) loop_mean[n] = real'(loop_sum[n]) / real'(MEASURE_FRAMES) / 256.0;
   if (NUM_PORTS > 1 && LOOP_DIFF_EN) begin
     for (int n = NODES - 1; n >= 1; n--) begin
-      real lower = (n < NODES - 1) ? loop_mean[n] + line_ret_ns(n, MIN_END_BYTE) : 0.0;
-      segment[n] = (loop_mean[n-1] - lower - line_down_ns(n, MIN_END_BYTE)) / 2.0;
+      real lower = (n < NODES - 1) ? loop_mean[n] + rate * line_ret_ns(n, MIN_END_BYTE) : 0.0;
+      segment[n] = (loop_mean[n-1] - lower - rate * line_down_ns(n, MIN_END_BYTE)) / 2.0;
     end
   end else begin
     // Without port 1 the master takes the cable delays from its configuration
     for (int n = 1; n < NODES; n++) segment[n] = cable_ns[n];
   end
   delay[0] = 0.0;
-  for (int n = 1; n < NODES; n++) delay[n] = delay[n-1] + line_down_ns(n - 1, MIN_END_BYTE) + segment[n];
+  for (int n = 1; n < NODES; n++) delay[n] = delay[n-1] + rate * line_down_ns(n - 1, MIN_END_BYTE) + segment[n];
 
   for (int n = 1; n < NODES; n++) begin
     real true_delay = 0.0;

@@ -696,6 +696,7 @@ task automatic line_speed();
   int          track_at[NODES];
   logic [31:0] loop_seen[NODES];
   longint      local_ts[NODES];
+  real         t_sent;
   logic [31:0] expected[NODES];
   last = NODES - 1;
   line_setup(31250, 0);
@@ -734,7 +735,7 @@ task automatic line_speed();
 
   // Measure once with the old tags, which leaves LOOP1 unchanged where the speeds changed
   chk.note("master measures with the forwarding tags of 1 Gb/s");
-  line_measure_frame(0, loop_seen, local_ts);
+  line_measure_frame(0, loop_seen, local_ts, t_sent);
   chk.check(tag_mismatch[last-1][1], $sformatf("node %0d: TAG_MISMATCH of port 1 expected", last - 1));
   for (int n = 0; n < NODES; n++) begin
     if (tag_mismatch[n] == 4'h0) continue;
