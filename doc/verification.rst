@@ -88,13 +88,31 @@ Three-node line
 ``dv/line/tb_line.sv`` connects three ``odc_top`` nodes in a line, each on its
 own oscillator with a ppm offset and a random-walk wander. Cable models, PHY
 converter models that sample each start of frame in the receiving node's clock,
-and frame-processing units that forward frames and drive the byte interface at
-42⅔ clocks per byte sit between them. A master measures the loop differences,
-writes ``DELAY`` and ``OFFSET`` by datagram and then sends one frame per cycle
-that reads the reference's time and writes it to the followers. The tests
-measure accuracy, lock time, SYNC0 jitter with the servo in the loop (one and
-four updates per period), holdover with a reference that returns with a step,
-and a reference that reads and writes system time in one datagram. Checker
+and frame-processing units that forward frames and drive the byte interface sit
+between them. Each link runs at 100 Mb/s or at 1 Gb/s (``+LINK=gbe`` sets every
+link to 1 Gb/s). At 100 Mb/s a byte takes 42⅔ clocks and the converter has 16
+codes a clock. At 1 Gb/s a byte takes 4 4/15 clocks, the converter has 30 codes
+a clock and the gigabit latency, and the frame end comes 12 clocks after the
+last check-sequence byte, or 24 in the gap test. A node forwards between two
+gigabit links in a tenth of its 100 Mb/s time, and a node that forwards from a
+slower link into a faster one holds the frame until its tail can follow.
+
+A master measures the loop differences with the forwarding constants and speed
+tags of the link speeds, writes ``DELAY`` and ``OFFSET`` by datagram and then
+sends one frame per cycle that reads the reference's time and writes it to the
+followers. It scales the known forwarding times to the reference's clock, whose
+rate it measures from the reference's receive times. Every receive time, loop
+difference and ``RX_STATUS`` value of a measurement is checked against the
+stamps of the converter model. The tests measure accuracy, lock time, SYNC0
+jitter with the servo in the loop (one and four updates per period), holdover
+with a reference that returns with a step, and a reference that reads and writes
+system time in one datagram. At 1 Gb/s they measure accuracy and lock time, run
+frames in pairs with an 8-byte gap and a 24-clock frame-end lag, and drop the
+link to the last follower to 100 Mb/s after lock. That test checks
+SPEED_CHANGED and ``IRQ_SPEED`` at both ends of the link, the differences
+dropped with the ``DG_STATUS`` bit SPEED while ``DELAY`` is stale, a
+measurement with the old tags that sets TAG_MISMATCH and keeps ``LOOP1``, and
+the relock after the master writes the new ``DELAY``. Checker
 modules (``dv/line/odc_line_checks.sv``) check the four invariants of the
 requirements on every node in every clock, and each test runs the NumPy loop
 model (``dv/line/loop_model.py``) on its records. The model's bounds and their
