@@ -83,6 +83,18 @@ edges:
    * - ``irq_*``
      - Every interrupt source raised, masked and cleared, and the timing of
        the registered ``o_irq``
+   * - ``gbe_*``
+     - Gigabit ports: loop differences across mixed speeds with matching
+       tags, a port that changes speed between frames (TAG_MISMATCH with
+       ``RXk`` written and ``LOOPk`` kept, SPEED_CHANGED and ``IRQ_SPEED`` to
+       the clock), a port-0 speed change against the ``DELAY`` speed record
+       with host and datagram writes and a write in the clock of a start of
+       frame, codes 30 and 31 with CODE_RANGE to the clock, speed bits on
+       builds without ``GBE_EN``, 32-bit wrap between a gigabit port 0 and
+       100 Mb/s ports, gigabit fragments that end bad or good early, gigabit
+       stamps with the trim at both clamps, reset in mid-traffic at 1 Gb/s
+       with an access in the first clock after it, random traffic with random
+       speeds and codes 0 to 31
 
 Each build with one feature removed runs the tests of that feature and the ID,
 map, reset-value and interrupt tests (``dv/tests.list``, section Build
@@ -141,7 +153,12 @@ checks the speed record of ``DELAY`` written by the host and by a commit, a
 ``DELAY`` write in the clock of a port-0 start of frame at the other speed, no
 drop before the first ``DELAY`` write, a speed drop together with a step, and
 early bad and good frame ends. It runs once more with ``GBE_EN`` = 0, where
-the same frames are never dropped. Several
+the same frames are never dropped. The port latch and sequencer testbenches
+convert starts of frame at both speeds with every code from 0 to
+31. The port latch testbench also runs mixed speeds with matching and stale
+forwarding tags, and follows ``CODE_RANGE``, ``SPEED_CHANGED`` and the speed
+interrupt clock by clock in a model of its own. Entries with ``GBE_EN`` = 0
+drive the same speed bits and expect them to be ignored. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
 does not fail the run.
@@ -190,8 +207,8 @@ exhaustive check of the SYNC placement rule.
        speed drop without a step are reachable
      - Cover, 12
    * - Sequencer ``prove``
-     - For every source, with requests in any clock and one open job each:
-       the last result of every request comes within 40 clocks of it
+     - For every source, with requests in any clock, one open job each and
+       every operand free, the speed bit included: the last result of every request comes within 40 clocks of it
        (``a_budget``), grants go only to requesters, one at a time and never
        in reset (``a_gnt_req``, ``a_gnt_one``, ``a_gnt_reset``), no source
        with a job open is granted again (``a_gnt_fresh``), and no result
@@ -542,14 +559,32 @@ deliberate test faults. Each is applied to a copy of the RTL, never to the
 product, and run against its listed tests until one fails. A wall-clock
 time-out or a build error does not count as a kill. A row whose line was later
 replaced leaves the table with a note in its header, and its unit's share is
-drawn again with a new seed, so the table keeps 43 rows, all run by
-``make mutants``. Forty are killed by their tests. Three are proved equivalent
-by eqy, run from the mutant script in the mutant's tree against the unchanged
-sources: M29 (a SYNC operand default that the sequencer never reads, on the
-SYNC generator and the sequencer with the other units as identical black
-boxes), M36 (a monitor reset value that is masked, with both monitors started
-from the state after one reset clock, which is exact because every monitor
-register is reset) and M42 (a LATCH operand default that the sequencer masks,
-on the LATCH unit and the sequencer as the top level joins them). Each proof
-setup was checked against a planted fault that is not equivalent, which it
-rejects. No row is waived.
+drawn again with a new seed. Every row is run by ``make mutants``. Three rows
+are proved equivalent by eqy, run from the mutant script in the mutant's tree
+against the unchanged sources: M29 (a SYNC operand default that the sequencer
+never reads, on the SYNC generator and the sequencer with the other units as
+identical black boxes), M36 (a monitor reset value that is masked, with both
+monitors started from the state after one reset clock, which is exact because
+every monitor register is reset) and M66 (a LATCH operand default that the
+sequencer masks, on the LATCH unit and the sequencer as the top level joins
+them). Each proof setup was checked against a planted fault that is not
+equivalent, which it rejects. Every other row is killed by its tests, and no
+row is waived.
+
+Twelve more rows (M54 to M65) were drawn with the seed ``otley-dc-gbe`` over the
+lines that the gigabit ports added or changed since release 1.0, six in control
+logic and six in data logic. They were drawn per file, because the split of the
+port latches into slot, speed and register units moved most of their lines, and
+each file got a share in proportion to its eligible changed lines. Run on their
+own by ``dv/mutants/run_mutants.sh``, all twelve are killed by their tests, and
+none is waived or proved equivalent. M56 (the operand default of a port slot,
+which sets ``mode[0]`` in a build without loop differences) first survived,
+because the port job then only ran the two operations of a loop difference that
+the slot ignores. The port latch
+unit testbench now checks that every port job requests ``mode[0]`` equal to
+``LOOP_DIFF_EN``, and kills it.
+
+The gigabit ports rewrote the lines of M42, M44, M45, M46 and M52, which left
+the table. Their units' shares were drawn again with the seed ``otley-dc-5``
+(M66 to M70). M66 falls on the LATCH operand line that M42 held, and its proof
+is M42's with the wider code. The other four are killed by their tests.
