@@ -171,11 +171,12 @@ TAG_MISMATCH is never set.
 When port 0 is slower than port k, the frame-processing unit must store part
 of the frame before it can forward it at the higher rate. The forwarding time
 then depends on the frame length, and a constant measured with one frame length
-holds only for that length. The same holds in the other direction: when port k
-is slower than port 0, a node downstream must store the returning frame before
-it forwards it at the higher rate, and the time it adds to ``LOOPk`` depends on
-the length of the measurement frame. Measure the loop with frames of the length
-that the constants and the master's model assume.
+holds only for that length. In the other direction, a node whose port k is
+slower than its port 0 must store a frame that returns on port k before it
+forwards it upstream at the higher rate. That time also depends on the frame
+length, and it lands in the loop difference of the node upstream, which no
+forwarding constant of this node covers. Measure loops with frames of the
+length that the constants and the master's model assume.
 
 Steps during a measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
