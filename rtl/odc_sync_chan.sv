@@ -640,6 +640,142 @@ module odc_sync_chan
   a_whole_ns_targets :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_mine && (i_res.sel != 2'd2) |-> (i_res.value[TS_FRAC_W-1:0] == '0));
+
+  // One rise per cycle, in units of 2^-32 ns
+  localparam int SVA_FULL_W = NS_W + FRAC_W;
+  localparam logic [SVA_FULL_W-1:0] SVA_UNIT = SVA_FULL_W'(1) << (FRAC_W - TS_FRAC_W);
+  localparam logic signed [SVA_FULL_W-1:0] SVA_STEP = SVA_FULL_W'(FINE_STEP_TS) * SVA_UNIT;
+  localparam logic signed [SVA_FULL_W-1:0] SVA_HIT_AHEAD = SVA_FULL_W'(2 * TICK_TS) * SVA_UNIT;
+  localparam logic signed [SVA_FULL_W-1:0] SVA_TICK_MAX =
+      (SVA_FULL_W'(1) << FRAC_W) + SVA_FULL_W'(NOMINAL_FRAC) + SVA_FULL_W'(TRIM_CLAMP_MAX);
+  localparam logic signed [SVA_FULL_W-1:0] SVA_PIN_MAX = SVA_STEP + SVA_FULL_W'(2 * TRIM_CLAMP_MAX);
+  localparam logic [1:0] SVA_RISE_LATENCY = FINE_EN ? 2'd3 : 2'd1;
+
+  logic                         sva_advance_r;
+  logic                         sva_fired_r;
+  logic                         sva_check_wait_r;
+  logic        [      NS_W-1:0] sva_model_r;
+  logic        [SVA_FULL_W-1:0] sva_now;
+  logic signed [SVA_FULL_W-1:0] sva_lead;
+  logic                         sva_pending;
+  logic                         sva_due;
+  logic                         sva_rise_seen;
+  logic                         sva_hit_pend_r;
+  logic        [           1:0] sva_hit_age_r;
+  logic        [SVA_FULL_W-1:0] sva_hit_time_r;
+  logic        [      NS_W-1:0] sva_hit_target_r;
+  logic signed [SVA_FULL_W-1:0] sva_edge_error;
+
+  // Model the targets: the loaded one, advanced by the increment in force
+  // in the clock after each advance
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_advance_r <= 1'b0;
+      sva_fired_r   <= 1'b0;
+    end else if (i_load) begin
+      sva_model_r   <= i_load_target;
+      sva_advance_r <= i_load_adv;
+      sva_fired_r   <= 1'b0;
+    end else begin
+      if (sva_advance_r) begin
+        sva_model_r <= sva_model_r + NS_W'(i_incr);
+      end
+      sva_advance_r <= rise_hit & i_auto_adv;
+      if (rise_hit) begin
+        sva_fired_r <= 1'b1;
+      end
+    end
+  end
+
+  // Mark a target unchecked from a load or a step to the check after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_check_wait_r <= 1'b0;
+    end else if (i_load || i_step) begin
+      sva_check_wait_r <= 1'b1;
+    end else if (check_ok) begin
+      sva_check_wait_r <= 1'b0;
+    end
+  end
+
+  assign sva_now = {i_time.ns, i_time.frac};
+  assign sva_lead = {sva_model_r, FRAC_W'(0)} - sva_now;
+  assign sva_pending = run_r & ~sva_check_wait_r & ~sva_advance_r & ~(sva_fired_r & ~i_auto_adv);
+  assign sva_due = FINE_EN ? (sva_lead < SVA_HIT_AHEAD) : (sva_lead <= 0);
+  assign sva_rise_seen = sync_r & ~sva_sync_prev_r;
+
+  // Follow each rise hit to its output edge or to the clock that kills it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_hit_pend_r <= 1'b0;
+      sva_hit_age_r  <= '0;
+    end else if (rise_out) begin
+      sva_hit_pend_r   <= 1'b1;
+      sva_hit_age_r    <= 2'd1;
+      sva_hit_time_r   <= sva_now;
+      sva_hit_target_r <= sva_model_r;
+    end else if (sva_hit_pend_r) begin
+      if (kill || sva_rise_seen) begin
+        sva_hit_pend_r <= 1'b0;
+      end
+      if (sva_hit_age_r != 2'd3) begin
+        sva_hit_age_r <= sva_hit_age_r + 2'd1;
+      end
+    end
+  end
+
+  // Measure the edge from the hit with nominal ticks, as the placement
+  // predicts it, and at the pin with the trim of the ticks in between
+  assign sva_edge_error = sva_hit_time_r
+                        + SVA_FULL_W'(sva_hit_age_r - 2'd1) * SVA_FULL_W'(TICK_TS) * SVA_UNIT
+                        + SVA_FULL_W'(fine_r) * SVA_STEP - {sva_hit_target_r, FRAC_W'(0)};
+
+  a_target_follows_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_r && ((tgt_r == TGT_WAIT) || (tgt_r == TGT_READY) || (tgt_r == TGT_ARMED)) |->
+    target_r == sva_model_r);
+
+  a_hit_when_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_pending && sva_due && !kill |-> rise_hit);
+
+  a_hit_only_when_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rise_hit |-> sva_pending && sva_due);
+
+  a_rise_from_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_rise_seen |-> sva_hit_pend_r);
+
+  a_hit_makes_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_hit_pend_r |-> (sva_hit_age_r < SVA_RISE_LATENCY) ||
+                       ((sva_hit_age_r == SVA_RISE_LATENCY) && sva_rise_seen));
+
+  a_late_only_on_first_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late |-> sva_check_wait_r);
+
+  if (FINE_EN) begin : g_assert_rise_fine
+    logic        [SVA_FULL_W-1:0] sva_time_prev_r;
+    logic signed [SVA_FULL_W-1:0] sva_pin_error;
+
+    always_ff @(posedge i_clk) begin
+      sva_time_prev_r <= sva_now;
+    end
+
+    assign sva_pin_error = sva_time_prev_r + SVA_FULL_W'(fine_r) * SVA_STEP
+                         - {sva_hit_target_r, FRAC_W'(0)};
+
+    a_rise_within_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_rise_seen |-> (sva_edge_error > -SVA_STEP) && (sva_edge_error <= SVA_STEP));
+
+    a_rise_pin_within_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_rise_seen |-> (sva_pin_error > -SVA_PIN_MAX) && (sva_pin_error <= SVA_PIN_MAX));
+  end else begin : g_assert_rise_coarse
+    a_rise_within_tick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_rise_seen |-> (sva_edge_error >= 0) && (sva_edge_error < SVA_TICK_MAX));
+  end
 `endif
 
 endmodule
