@@ -2,6 +2,7 @@
 coarse
 fine
 reach
+reach_cycle
 place
 place_wide
 recheck
@@ -9,12 +10,14 @@ recheck_fine
 recheck_reach
 
 [options]
-coarse: mode bmc
-coarse: depth 20
-fine: mode bmc
-fine: depth 20
+coarse: mode prove
+coarse: depth 6
+fine: mode prove
+fine: depth 6
 reach: mode cover
 reach: depth 20
+reach_cycle: mode cover
+reach_cycle: depth 30
 place: mode prove
 place_wide: mode prove
 recheck: mode prove
@@ -28,19 +31,23 @@ recheck_reach: depth 12
 coarse: smtbmc bitwuzla
 fine: smtbmc bitwuzla
 reach: smtbmc bitwuzla
+reach_cycle: smtbmc bitwuzla
 place: abc pdr
 place_wide: abc pdr
 recheck: smtbmc bitwuzla
 recheck_fine: smtbmc bitwuzla
 recheck_reach: smtbmc bitwuzla
+reach_cycle: smtbmc bitwuzla
 
 [script]
 coarse: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
 fine: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
-reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+reach: read_slang -DSYNTHESIS -G FINE_EN=1 -G GUARD_NS=16 -G WAIT_LIMIT=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+reach_cycle: read_slang -DSYNTHESIS -G FINE_EN=0 -G GUARD_NS=16 -G WAIT_LIMIT=0 -G CYCLE_COVER=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
 coarse: prep -top fv_sync_chan
 fine: prep -top fv_sync_chan
 reach: prep -top fv_sync_chan
+reach_cycle: prep -top fv_sync_chan
 place: read_slang -DSYNTHESIS odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
