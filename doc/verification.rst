@@ -170,14 +170,22 @@ exhaustive check of the SYNC placement rule.
        (``a_budget_spaced``)
      - Unbounded (k-induction at 48)
    * - SYNC ``coarse`` and ``fine``
-     - No edge in the clock of a step, no stale compare after an unconstrained
-       step, at most one output rise for each arming of the rise compare, a
-       rise compare only while armed, the exact rise clock without fine codes
-       and the hit position with them
-     - Bounded, 20, one channel with a 16 ns guard (see below)
+     - Each SYNC cycle yields exactly one rising edge, within one fine step of
+       its ideal time, without and with fine codes (see below). Also no edge
+       in the clock of a step, no stale compare after a step, at most one
+       output rise for each arming of the rise compare, a rise compare only
+       while armed, the exact rise clock without fine codes and the hit
+       position with them
+     - Unbounded (k-induction at 6), full size
    * - SYNC ``reach``
-     - A pulse, a step during a pulse and a rise after a step are reachable
+     - A rise, a step during a pulse and a rise after a step are reachable
+       with fine codes, with a 16 ns guard and grants in the request clock
      - Cover, 20
+   * - SYNC ``reach_cycle``
+     - A whole cycle is reachable without fine codes: a second rise one cycle
+       after the first, with no step or load between them, with a 16 ns guard
+       and grants in the request clock
+     - Cover, 30
    * - SYNC ``place``
      - Every placed edge within one fine step of its ideal time, and
        consecutive placed periods within one step for slew terms up to
@@ -215,15 +223,77 @@ Each sequencer bound is tight: the same proofs run one clock short (tasks
 ``make formal`` because they are expected to fail) fail at that clock, and the
 sequencer unit test reaches both worst cases exactly.
 
+``coarse`` and ``fine`` drive one channel as the SYNC generator drives
+SYNC0, at full size: any start time, steps to any time, loads, stops and
+acknowledges in any clock, trims within the clamp, the 256 ns guard, and a
+stand-in sequencer that grants a request in any clock up to
+``SEQ_BUDGET`` - 5 clocks after it and returns T, E and R in the three clocks
+after the grant. Cycle and width are free within the configuration checks of
+the specification, section SYNC generator. They are set at each load and can
+change at every rise compare hit, as an update applies them. A model in the
+harness holds the ideal target of each cycle, which is the loaded start plus
+the cycles in force so far. Together the properties give one rise per cycle:
+
+* the checked target of a running channel is the model's target,
+* the rise compare hits in the first clock that its target is due
+  (t >= T without fine codes, t > T - 960 units with them) and in no other
+  clock, unless a step or load has left the target unchecked,
+* each hit without an overrun gives exactly one output rise, one clock later
+  without fine codes and two or three clocks later with them, unless a step or
+  a stop drops it,
+* the rise lies at or up to one clock after its target without fine codes, and
+  within one fine step of it with fine codes,
+* a target is late only at its first check after a load or a step.
+
+The exceptions are those of the specification. A step or a stop drops a
+pending pulse, an overrun in acknowledged mode makes none, and a late target
+stops the output. The fine step is measured from the time of the compare hit
+with nominal ticks, which is the prediction that the placement rule makes. At
+the pin the trim of the one or two ticks between the hit and the edge adds at
+most 1.88 ps (0.94 ps a tick at the trim clamp), and that bound is checked as
+well.
+
+The induction closes because the harness also asserts the invariants that
+strengthen it: the job bookkeeping of the channel against the stand-in, the
+operands of a live job, the compare values of the armed rise and fall, the
+lead of every checked target that is not yet armed, and the state of the
+output pipeline. The mode can change at each load, loads come only while the
+channel is stopped, and they do not advance the target. SYNC1 loads each base
+while it runs, with the advance, and that use is not proved. The concurrent
+assertions below check it in every test that runs SYNC1. ``reach`` and
+``reach_cycle`` shorten the guard to 16 ns and grant every request in its
+clock, so that a whole cycle fits in their depth. They only show that the
+harness reaches these states.
+
+Faults planted on copies of ``odc_sync_chan`` make the proofs fail: a rise
+compare that a step does not disarm, a rise that requests a check of the same
+target instead of the next one, and a position offset of 14 steps.
+
 Every property of the SYNC channel proofs is also a concurrent assertion at
-the end of ``odc_sync_chan``, so every test that runs the SYNC generator
-checks it in the simulator.
+the end of ``odc_sync_chan`` and runs in every test of the SYNC generator and
+the line.
 
 .. list-table::
    :header-rows: 1
 
    * - Property of ``coarse`` and ``fine``
      - Concurrent assertion
+   * - The checked target of a running channel is the loaded start plus the
+       cycles in force
+     - ``a_target_follows_cycle``
+   * - The rise compare hits in the first clock that its target is due, and
+       only then
+     - ``a_hit_when_due``, ``a_hit_only_when_due``
+   * - Each output rise comes from one hit, and a hit gives its rise within
+       its latency unless it is dropped
+     - ``a_rise_from_hit``, ``a_hit_makes_rise``
+   * - With fine codes, the rise within one fine step of its target, from the
+       hit and at the pin
+     - ``a_rise_within_step``, ``a_rise_pin_within_step``
+   * - Without fine codes, the rise at or up to one clock after its target
+     - ``a_rise_within_tick``
+   * - A late target only at the first check after a load or a step
+     - ``a_late_only_on_first_check``
    * - No edge and code 0 in the clock after a step
      - ``a_no_edge_in_step_clock``
    * - No stale compare after a step
@@ -238,18 +308,6 @@ checks it in the simulator.
      - ``a_rise_hit_one_tick_ahead``
    * - An armed target inside the compare window
      - ``a_armed_inside_window``
-
-``coarse`` and ``fine`` are bounded at 20 clocks, and the bound does not
-cover a whole SYNC cycle. From reset, the harness loads a target, the
-stand-in sequencer answers within five clocks, and a target must be at least
-the 16 ns guard ahead, so the output rises at clock 12 at the earliest
-(``reach`` finds that pulse). The next rise of the same run comes at least
-one cycle of 24 ns, or 13 clocks, later, beyond depth 20. The proofs
-therefore cover every step, stop and acknowledge around the first pulse, and
-a second pulse only where a step or a new load brings it closer. A run of
-``coarse`` at depth 40 was stopped after 26 minutes, when it had checked the
-first 26 clocks without a failure. Later cycles rest on the concurrent
-assertions above, run by the ``sync_*`` tests and the three-node line tests.
 
 Coverage
 --------
