@@ -6,7 +6,8 @@ module fv_sync_chan
     parameter bit FINE_EN    = 1'b0,
     parameter int GUARD_NS   = SYNC_GUARD_NS,
     parameter int WAIT_LIMIT = SEQ_BUDGET - 5,
-    parameter bit CYCLE_COVER = 1'b0
+    parameter bit CYCLE_COVER = 1'b0,
+    parameter bit SYNC1_USE   = 1'b0
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
@@ -31,6 +32,10 @@ module fv_sync_chan
   // The proofs run at full size, with the guard of the package and grants up
   // to the sequencer budget. Only the cover tasks shorten both, so that a
   // whole cycle fits in their depth.
+
+  // With SYNC1_USE the channel is driven as SYNC1 is: each load is a base that
+  // the job advances by the shift, and the next base can load while the
+  // channel runs, once its target has fired.
 
   // Times in units of 2^-32 ns
   localparam int FULL_W = NS_W + FRAC_W;
@@ -113,6 +118,7 @@ module fv_sync_chan
   logic                     check_wait_r;
   logic                     raised_fresh_r;
   logic                     granted_fresh_r;
+  logic                     one_shot;
   logic                     pending;
   logic                     due;
   logic                     kill;
@@ -156,10 +162,10 @@ module fv_sync_chan
       .i_step           (step_r),
       .i_load           (i_load),
       .i_load_target    (i_load_target),
-      .i_load_adv       (1'b0),
+      .i_load_adv       (SYNC1_USE),
       .i_stop           (i_stop),
       .i_stop_keep_check(i_stop_keep),
-      .i_auto_adv       (mode_r != MODE_SINGLE),
+      .i_auto_adv       (!SYNC1_USE && (mode_r != MODE_SINGLE)),
       .i_single         (mode_r == MODE_SINGLE),
       .i_ack_mode       (mode_r == MODE_ACK),
       .i_ack            (i_ack),
@@ -202,7 +208,7 @@ module fv_sync_chan
 
   // Configuration: the mode changes at a load, cycle and width at a load or
   // at the rise compare hit, as an update applies them
-  assign update    = edge_hit & i_update;
+  assign update    = edge_hit & i_update & ~SYNC1_USE;
   assign cycle_nxt = (i_load || update) ? i_cycle : cycle_r;
 
   always_ff @(posedge i_clk) begin
@@ -277,11 +283,22 @@ module fv_sync_chan
     if (init_r) assume (!i_rst_n);
     assume (i_mode != 2'd3);
     assume ((i_trim >= -23'(TRIM_CLAMP_MAX)) && (i_trim <= 23'(TRIM_CLAMP_MAX)));
-    if (i_load) assume (!running && !i_stop && !i_stop_keep);
+    if (i_load) assume (!i_stop && !i_stop_keep);
+    if (i_load && running) begin
+      assume (SYNC1_USE && free && !step_r && (mode_r != MODE_SINGLE) && (i_mode == mode_r));
+
+      // The refused configurations keep the next SYNC1 target a guard
+      // interval past the fall of the pulse in progress
+      if (u_dut.fall_armed_r) begin
+        assume ($signed(i_load_target + NS_W'(i_cycle) - fall_model_r) >= $signed(NS_W'(GUARD_NS)));
+      end
+    end
     if (init_r || i_load) begin
       if (i_mode != MODE_ACK) assume (i_width >= 18'(MIN_WIDTH_NS));
-      if (i_mode == MODE_CYCLIC) assume (33'(i_cycle) >= 33'(i_width) + 33'(GUARD_NS));
-      if (i_mode == MODE_ACK) assume (33'(i_cycle) >= 33'(MIN_WIDTH_NS + GUARD_NS));
+      if (!SYNC1_USE && (i_mode == MODE_CYCLIC)) begin
+        assume (33'(i_cycle) >= 33'(i_width) + 33'(GUARD_NS));
+      end
+      if (!SYNC1_USE && (i_mode == MODE_ACK)) assume (33'(i_cycle) >= 33'(MIN_WIDTH_NS + GUARD_NS));
     end
     if (update) begin
       if (mode_r != MODE_ACK) assume (i_width >= 18'(MIN_WIDTH_NS));
@@ -295,11 +312,11 @@ module fv_sync_chan
   // cyclic or acknowledged output adds the cycle in force after it
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      model_r <= i_load_target;
+      model_r <= i_load_target + (SYNC1_USE ? NS_W'(i_cycle) : '0);
       fired_r <= 1'b0;
     end else if (edge_hit) begin
       fired_r <= 1'b1;
-      if (mode_r != MODE_SINGLE) model_r <= model_r + NS_W'(cycle_nxt);
+      if (!SYNC1_USE && (mode_r != MODE_SINGLE)) model_r <= model_r + NS_W'(cycle_nxt);
     end
     if (edge_hit && !u_dut.high_r && (mode_r != MODE_ACK)) begin
       fall_model_r <= u_dut.target_r + NS_W'(width_r);
@@ -338,7 +355,8 @@ module fv_sync_chan
   assign lead       = {model_r, FRAC_W'(0)} - now_full;
   assign fall_lead  = {fall_model_r, FRAC_W'(0)} - now_full;
   assign kill       = step_r | i_stop | i_stop_keep | late;
-  assign pending    = running & ~check_wait_r & ~((mode_r == MODE_SINGLE) & fired_r);
+  assign one_shot   = SYNC1_USE | (mode_r == MODE_SINGLE);
+  assign pending    = running & ~check_wait_r & ~(one_shot & fired_r);
   assign due        = FINE_EN ? (lead < $signed(HIT_AHEAD)) : (lead <= 0);
 
   // Follow each rise hit to its output edge, or to the clock that kills it
@@ -486,8 +504,10 @@ module fv_sync_chan
       if (u_dut.step_check_r) assert (check_wait_r);
       if (u_dut.report_r) assert (u_dut.step_check_r);
       if (mode_r != MODE_ACK) assert (width_r >= 18'(MIN_WIDTH_NS));
-      if (mode_r == MODE_CYCLIC) assert (33'(cycle_r) >= 33'(width_r) + 33'(GUARD_NS));
-      if (mode_r == MODE_ACK) assert (33'(cycle_r) >= 33'(MIN_WIDTH_NS + GUARD_NS));
+      if (!SYNC1_USE && (mode_r == MODE_CYCLIC)) begin
+        assert (33'(cycle_r) >= 33'(width_r) + 33'(GUARD_NS));
+      end
+      if (!SYNC1_USE && (mode_r == MODE_ACK)) assert (33'(cycle_r) >= 33'(MIN_WIDTH_NS + GUARD_NS));
       if (u_dut.stale_r || u_dut.discard_r) assert (u_dut.req_r || u_dut.busy_r);
       if (raised_fresh_r) assert (u_dut.req_r && !u_dut.stale_r && !u_dut.discard_r);
       if (check_wait_r && running && u_dut.req_r && !u_dut.stale_r && !u_dut.discard_r) begin
@@ -518,7 +538,7 @@ module fv_sync_chan
       if (running && (u_dut.tgt_r == TGT_JOB) && (u_dut.kind_r == KIND_ADVANCE)) begin
         assert (u_dut.target_r + NS_W'(cycle_r) == model_r);
       end
-      if (running && (mode_r == MODE_SINGLE) && fired_r) begin
+      if (running && one_shot && fired_r) begin
         assert ((u_dut.tgt_r == TGT_NONE) && !u_dut.need_r && !job_open);
       end
 
@@ -528,7 +548,7 @@ module fv_sync_chan
         assert (granted_fresh_r);
       end
       if ((u_dut.tgt_r >= TGT_WAIT) && !step_r) assert (!check_wait_r);
-      if ((u_dut.fall_armed_r || u_dut.high_r) && !step_r) assert (!check_wait_r);
+      if ((u_dut.fall_armed_r || u_dut.high_r) && !step_r && !SYNC1_USE) assert (!check_wait_r);
       if (running && !check_wait_r && u_dut.need_r && !step_r) begin
         assert (!u_dut.req_r && !u_dut.busy_r);
         assert (lead > $signed(FULL_W'(GUARD_NS + 2) * NS));
@@ -538,7 +558,7 @@ module fv_sync_chan
       end
 
       // Leads of pending and armed targets
-      if (running && !check_wait_r && !step_r && !((mode_r == MODE_SINGLE) && fired_r)) begin
+      if (running && !check_wait_r && !step_r && !(one_shot && fired_r)) begin
         assert (u_dut.tgt_r != TGT_NONE);
       end
       if (running && !check_wait_r && !step_r && (u_dut.tgt_r == TGT_JOB)) begin
@@ -572,7 +592,7 @@ module fv_sync_chan
       end
       if (u_dut.fall_armed_r && !step_r) begin
         assert ((fall_lead >= ARMED_MIN) && (fall_lead < $signed(WINDOW)));
-        if (mode_r == MODE_CYCLIC) begin
+        if ((mode_r == MODE_CYCLIC) && !(SYNC1_USE && fired_r)) begin
           assert ($signed(model_r - fall_model_r) >= $signed(NS_W'(GUARD_NS)));
         end
       end
@@ -629,7 +649,7 @@ module fv_sync_chan
 
   always_ff @(posedge i_clk) begin
     seen_step_r <= i_rst_n & (seen_step_r | (step_r & running));
-    if (!i_rst_n || i_load || step_r) begin
+    if (!i_rst_n || (i_load && !running) || step_r) begin
       rises_r <= '0;
     end else if (rise_seen && (rises_r != 2'd3)) begin
       rises_r <= rises_r + 2'd1;

@@ -3,6 +3,9 @@ coarse
 fine
 reach
 reach_cycle
+sync1_coarse
+sync1_fine
+sync1_reach
 place
 place_wide
 recheck
@@ -18,6 +21,12 @@ reach: mode cover
 reach: depth 20
 reach_cycle: mode cover
 reach_cycle: depth 30
+sync1_coarse: mode prove
+sync1_coarse: depth 6
+sync1_fine: mode prove
+sync1_fine: depth 6
+sync1_reach: mode cover
+sync1_reach: depth 30
 place: mode prove
 place_wide: mode prove
 recheck: mode prove
@@ -32,12 +41,18 @@ coarse: smtbmc bitwuzla
 fine: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 reach_cycle: smtbmc bitwuzla
+sync1_coarse: smtbmc bitwuzla
+sync1_fine: smtbmc bitwuzla
+sync1_reach: smtbmc bitwuzla
 place: abc pdr
 place_wide: abc pdr
 recheck: smtbmc bitwuzla
 recheck_fine: smtbmc bitwuzla
 recheck_reach: smtbmc bitwuzla
 reach_cycle: smtbmc bitwuzla
+sync1_coarse: smtbmc bitwuzla
+sync1_fine: smtbmc bitwuzla
+sync1_reach: smtbmc bitwuzla
 
 [script]
 coarse: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
@@ -48,6 +63,12 @@ coarse: prep -top fv_sync_chan
 fine: prep -top fv_sync_chan
 reach: prep -top fv_sync_chan
 reach_cycle: prep -top fv_sync_chan
+sync1_coarse: read_slang -DSYNTHESIS -G FINE_EN=0 -G SYNC1_USE=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+sync1_fine: read_slang -DSYNTHESIS -G FINE_EN=1 -G SYNC1_USE=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+sync1_reach: read_slang -DSYNTHESIS -G FINE_EN=0 -G SYNC1_USE=1 -G GUARD_NS=16 -G WAIT_LIMIT=0 -G CYCLE_COVER=1 odc_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+sync1_coarse: prep -top fv_sync_chan
+sync1_fine: prep -top fv_sync_chan
+sync1_reach: prep -top fv_sync_chan
 place: read_slang -DSYNTHESIS odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
