@@ -186,6 +186,15 @@ exhaustive check of the SYNC placement rule.
        after the first, with no step or load between them, with a 16 ns guard
        and grants in the request clock
      - Cover, 30
+   * - SYNC ``sync1_coarse`` and ``sync1_fine``
+     - The properties of ``coarse`` and ``fine`` for a channel driven as SYNC1:
+       each target is a loaded base plus the shift, and each yields exactly
+       one rise within one fine step of it
+     - Unbounded (k-induction at 6), full size
+   * - SYNC ``sync1_reach``
+     - Two SYNC1 rises from two bases, the second loaded while the output
+       runs, with a 16 ns guard and grants in the request clock
+     - Cover, 30
    * - SYNC ``place``
      - Every placed edge within one fine step of its ideal time, and
        consecutive placed periods within one step for slew terms up to
@@ -258,16 +267,27 @@ strengthen it: the job bookkeeping of the channel against the stand-in, the
 operands of a live job, the compare values of the armed rise and fall, the
 lead of every checked target that is not yet armed, and the state of the
 output pipeline. The mode can change at each load, loads come only while the
-channel is stopped, and they do not advance the target. SYNC1 loads each base
-while it runs, with the advance, and that use is not proved. The concurrent
-assertions below check it in every test that runs SYNC1. ``reach`` and
-``reach_cycle`` shorten the guard to 16 ns and grant every request in its
-clock, so that a whole cycle fits in their depth. They only show that the
-harness reaches these states.
+channel is stopped, and they do not advance the target.
+
+``sync1_coarse`` and ``sync1_fine`` drive the channel as SYNC1 is driven. A
+load is a base, and the job advances it by the shift. After a target has
+fired, the next base can load while the output runs. Shift and width change
+only at a load, and a base that loads while a pulse waits for its fall gives a
+target at least one guard interval after that fall. The refused
+configurations of the specification and the sequencer budget make both true.
+The modelled target is the base plus the shift, and the properties are those
+of ``coarse`` and ``fine``.
+
+``reach``, ``reach_cycle`` and ``sync1_reach`` shorten the guard to 16 ns and
+grant every request in its clock, so that a whole cycle fits in their depth.
+They only show that the harness reaches these states.
 
 Faults planted on copies of ``odc_sync_chan`` make the proofs fail: a rise
 compare that a step does not disarm, a rise that requests a check of the same
-target instead of the next one, and a position offset of 14 steps.
+target instead of the next one, and a position offset of 14 steps. For the
+first and the last, a bounded run from reset with the short guard of the
+covers and without the strengthening invariants also gives a trace, at clock 9
+and at clock 12. These runs are not part of ``make formal``.
 
 Every property of the SYNC channel proofs is also a concurrent assertion at
 the end of ``odc_sync_chan`` and runs in every test of the SYNC generator and
