@@ -74,7 +74,7 @@ surrounding logic.
 
 | Item | Value |
 |---|---|
-| Clock period and uncertainty | 1,875 ps, 50 ps for setup and hold |
+| Clock period and uncertainty | 1,875 ps, 50 ps for setup and 20 ps for hold |
 | Input delay, every input including `i_rst_n` | 400 ps maximum, 50 ps minimum |
 | Output delay, every output | 400 ps maximum, 50 ps minimum |
 | Reset | Timed into every register in the layout. Synthesis times it only to `o_pready`, `o_pslverr` and `o_irq`, because the reset net is unbuffered until placement |
@@ -120,20 +120,29 @@ tool's own slack with its estimate of the layout.
 
 | Build | Cells | Registers | Target | Worst slack, ideal | Estimate |
 |---|---|---|---|---|---|
-| Default | 17,791 | 4,043 | 25,000 | -28.9 ps | met, 0 ps to spare |
-| Minimal | 10,873 | 2,386 | 12,000 | +10.5 ps | met, 8 ps to spare |
+| Default | 18,254 | 4,093 | 25,000 | +2.7 ps | met, 0 ps to spare |
+| Minimal | 10,847 | 2,387 | 12,000 | +4.1 ps | met, 3 ps to spare |
+
+The worst path of both builds runs from the registered request of the register path to the staged addend of
+the time base. Release 1.0 reported -28.9 ps on the default build, on a path in the drift servo from its stage
+select through the clamp compare to the integrator. The servo now compares the integrator and the output with
+the clamp in comparators of their own, so the stage select no longer sits in front of the carry chain.
 
 Layout of each build whole with the stock OpenROAD flow, measured with `make pnr`. WC is the slow corner and
 BC the fast one. A build passes when every net is routed, the router reports no DRC violation, the
 constraints have no gap and no setup or hold slack is negative at either corner. Cells after layout include
 the hold buffers that timing repair adds. Both routed netlists are proved equal to their RTL, and the
-gate-level host tests pass on both synthesized netlists from unknown register values (`make gls`, part of
-`make pnr`).
+gate-level tests (two host tests and `frame_main_path`) pass on both synthesized netlists from unknown
+register values (`make gls`, part of `make pnr`).
 
 | Build | Cells after layout | Setup WC / BC | Hold WC / BC | Utilization | Wire length | DRC, unrouted |
 |---|---|---|---|---|---|---|
-| Default | 24,266 (5,444 hold buffers) | +171.4 / +719.2 ps | +73.1 / +7.7 ps | 55.1% | 114,485 µm | 0, 0 |
-| Minimal | 14,739 (3,356 hold buffers) | +136.5 / +754.8 ps | +74.4 / +8.8 ps | 54.8% | 62,023 µm | 0, 0 |
+| Default | 20,405 (1,139 hold buffers) | +179.0 / +787.8 ps | +53.1 / +12.1 ps | 48.7% | 117,891 µm | 0, 0 |
+| Minimal | 11,950 (592 hold buffers) | +149.8 / +828.8 ps | +47.7 / +10.6 ps | 48.4% | 58,374 µm | 0, 0 |
+
+The clock uncertainty is 50 ps for setup and 20 ps for hold, because jitter does not enter a hold check
+between two edges of one clock and the skew comes from the propagated clock after clock-tree synthesis. With
+50 ps for both, release 1.0 needed 5,444 hold buffers in the default build and 3,356 in the minimal build.
 
 Cells per unit, from the run of `make synth` that keeps each unit as a module of its own. The kept borders
 stop optimization across them, so the units sum to more than the flat total. In the minimal build the
@@ -141,15 +150,15 @@ LATCH unit has no inputs.
 
 | Unit | Default | Minimal | Guide (minimal core plus features) |
 |---|---|---|---|
-| Time base | 1,741 | 1,743 | 1,900 |
-| Host interface (regs, irq) | 1,451 | 1,474 | 2,100 |
-| Arithmetic sequencer (with its table) | 1,994 | 2,010 | 1,700 |
-| Port receive latches | 2,494 | 608 | 250, plus 1,800 for ports 1 to 3 |
-| Time-datagram engine | 1,896 | 1,900 | 1,300 |
-| SYNC generator | 3,981 | 1,635 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
-| Drift servo | 1,181 | 1,186 | 1,400 |
-| Lock and holdover monitor | 1,693 | 1,672 | 650, plus 300 for holdover |
-| LATCH unit | 2,092 | 9 | 2,500 for both inputs |
+| Time base | 1,750 | 1,711 | 1,900 |
+| Host interface (regs, irq) | 1,454 | 1,456 | 2,100 |
+| Arithmetic sequencer (with its table) | 2,031 | 2,015 | 1,700 |
+| Port receive latches (with gigabit ports in the default build) | 2,697 | 765 | 250, plus 1,800 for ports 1 to 3 |
+| Time-datagram engine | 1,924 | 1,896 | 1,300 |
+| SYNC generator | 3,961 | 1,626 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
+| Drift servo | 1,219 | 1,216 | 1,400 |
+| Lock and holdover monitor | 1,692 | 1,774 | 650, plus 300 for holdover |
+| LATCH unit | 2,092 | 10 | 2,500 for both inputs |
 
 ### Coverage
 
@@ -176,17 +185,27 @@ frames, writes `DELAY` and `OFFSET` by datagram, and then sends one frame per cy
 system time and writes it to both followers. The servo uses the starting gains and slew limits of the
 specification. The error is a follower's system time minus the reference's at the same instant, sampled four
 times per cycle. Each test also checks the four invariants of the requirements on every node and runs the loop
-model (`dv/line/loop_model.py`) on its records.
+model (`dv/line/loop_model.py`) on its records, with the measurement bound of each difference's speed pair.
+
+The gigabit tests run every link at 1 Gb/s. Bytes come 4 or 5 clocks apart, the converters have 30 codes a
+clock and the gigabit latency, and each frame-processing unit forwards a frame in a tenth of its 100 Mb/s
+time and raises the frame end 12 clocks after the last check-sequence byte. The master writes each forwarding
+constant with its speed tag.
 
 | Target | Required | Measured (follower 1, follower 2) | Test (`make test`) |
 |---|---|---|---|
-| Accuracy, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.139 and 0.112 ns RMS, 0.763 and 0.587 ns peak | `line_accuracy_def` |
-| Accuracy, minimal build | 0.5 ns RMS, 1.5 ns peak | 0.164 and 0.162 ns RMS, 0.868 and 0.795 ns peak | `line_accuracy_min` |
-| Lock time from 1 µs after the offset write | below 2 ns within 400 cycles | 262 and 304 cycles, seed 2: 322 and 278 | `line_lock_def`, `line_lock_def_s2` |
+| Accuracy, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.142 and 0.113 ns RMS, 0.764 and 0.565 ns peak | `line_accuracy_def` |
+| Accuracy, minimal build | 0.5 ns RMS, 1.5 ns peak | 0.153 and 0.135 ns RMS, 0.813 and 0.645 ns peak | `line_accuracy_min` |
+| Lock time from 1 µs after the offset write | below 2 ns within 400 cycles | 262 and 313 cycles, seed 2: 322 and 276 | `line_lock_def`, `line_lock_def_s2` |
 | SYNC0 period change at 125 µs, one update per period, 2,001 periods | slew term plus one fine step, 148.2 ps | 117.4 and 117.4 ps | `line_jitter_def` |
-| SYNC0 period change at 125 µs with 31.25 µs frames, 499 periods | the specification's bound for four updates, 585.9 ps | 469.1 and 468.4 ps | `line_accuracy_def` |
+| SYNC0 period change at 125 µs with 31.25 µs frames, 499 periods | the specification's bound for four updates, 585.9 ps | 469.1 and 469.1 ps | `line_accuracy_def` |
 | SYNC0 period change without fine codes, minimal build, 499 periods | the specification's bound, below the slew term plus two clocks, 4,246.7 ps | 1,875.7 and 1,875.6 ps | `line_accuracy_min` |
-| Relock after 1,000 cycles without the reference, which returns with a 1 µs step | reported | 274 and 306 cycles | `line_holdover_def` |
+| Relock after 1,000 cycles without the reference, which returns with a 1 µs step | reported | 274 and 285 cycles | `line_holdover_def` |
+| Accuracy at 1 Gb/s, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.128 and 0.106 ns RMS, 0.923 and 0.703 ns peak | `line_accuracy_gbe` |
+| SYNC0 period change at 1 Gb/s, 125 µs with 31.25 µs frames, 499 periods | the specification's bound for four updates, 585.9 ps | 352.1 and 352.0 ps | `line_accuracy_gbe` |
+| Lock time at 1 Gb/s from 1 µs after the offset write | below 2 ns within 400 cycles | 269 and 278 cycles | `line_lock_gbe` |
+| 8-byte interframe gaps and a frame end 24 clocks after the last check-sequence byte, 1 Gb/s | no `DG_STATUS` SPACING, every difference applied | none set, all applied, the next start of frame at least 49 clocks after a frame end | `line_gap_gbe` |
+| Port-0 link of the last follower drops from 1 Gb/s to 100 Mb/s while locked | differences dropped until `DELAY` is measured again, then applied | `SPEED_CHANGED` and its interrupt at both ends, 4 differences dropped with SPEED, largest error 0.88 ns, no error above 2 ns after the new `DELAY` | `line_speed_gbe` |
 
 The minimal build has no loop differences, so in `line_accuracy_min` the master takes the cable delays from
 its configuration. The requirements give no SYNC0 jitter target without fine codes, and the bound in that row
@@ -201,19 +220,20 @@ is the specification's.
   defeating sequence of ideal edges at 21 units. The case of the requirements (a slew limit of 2,000 at
   125 µs, 7.95 units) is met and measured by `line_jitter_def`, and the specification lists the slew limits
   that meet the target.
-- The SYNC proofs `coarse` and `fine` are bounded at depth 20 (`make formal`), which covers the first pulse of
-  a run but not a second cycle. A run at depth 40 reached 26 clocks without a failure and was stopped. That
-  every cycle has at least one pulse is not proved with fine codes. Every property is also a concurrent
-  assertion in `odc_sync_chan`, run by the SYNC and line tests.
-- Unit areas over their guides in the minimal build (`make synth`): the sequencer (2,010 against 1,700),
-  the port latches (608 against 250, because the specification needs both the frame slot, which holds the
-  frame's local time for a datagram arm later in the frame, and `RX0`), the datagram engine (1,900 against
-  1,300) and the monitor (1,672 against 950, most of it in its configuration registers). Both builds are
-  within their totals.
-- With ideal clocks the default build reports -28.9 ps (`make synth`), and the tool's layout estimate meets
-  the clock with 0 ps to spare. The layout repairs it (+171.4 ps at WC, `make pnr`).
-- The layout adds 5,444 hold buffers in the default build and 3,356 in the minimal build (`make pnr`),
-  because the 50 ps clock uncertainty applies to hold checks at the fast corner too.
+- The SYNC proofs of one rise per cycle (`make formal`) load SYNC0 only while the channel is stopped, and the
+  SYNC1 proofs assume that the shift and width change only at a load and that a base loaded during a pulse
+  lands a guard interval after its fall. The refused configurations and the sequencer's bound give both, but
+  no proof covers them at the level of the whole SYNC generator. The whole-cycle cover runs without fine codes,
+  because with them it took over 6 minutes.
+- Unit areas over their guides in the minimal build (`make synth`): the sequencer (2,015 against 1,700),
+  the port latches (765 against 250, because the specification needs both the frame slot, which holds the
+  frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
+  decode stops optimization), the datagram engine (1,896 against 1,300) and the monitor (1,774 against 950,
+  most of it in its configuration registers). Both builds are within their totals.
+- The worst slack with ideal clocks is small in both builds (+2.7 ps and +4.1 ps, `make synth`), on the path
+  from the register path's request to the time base's staged addend. Any change of the source moves these
+  figures by up to about 20 ps, because synthesis spends spare time on area until its own layout estimate
+  just meets the clock. The layout has 179 ps and 150 ps of setup slack at WC (`make pnr`).
 - The gate-level runs use functional cell models without timing, two host tests and one frame test
   (`make gls`). The other frame tests are not run on the netlists.
 - `make coverage` builds the testbench without assertions, because Verilator 5.052 evaluates `$stable` inside
@@ -247,10 +267,17 @@ is the specification's.
   specification's bound of the slew term plus one fine step (117.2 ps) and within the target of 148.2 ps. The
   placement check and proofs assume a uniform fine grid, which a trimmed clock does not give exactly, and the
   test allows 1 ps for it.
-- The eqy proofs of M29 and M42 are run on the default build only. The smaller builds have the same or fewer
-  instances of the logic involved.
-- The time base, the datagram engine's ports and the sequencer's result selects still use some bare widths
-  and numbers, because the package has no word width that the units can share without hiding their own.
+- The eqy proof of M29 is run on the default build only. The smaller builds have the same or fewer instances
+  of the logic involved. M66 is waived as equivalent, because the eqy setup that M42 used on the same line
+  accepted a planted fault that is not equivalent, and a setup with one partition per net did not finish in
+  15 minutes (`doc/verification.rst`, section Mutants).
+- The SYNC channel still compares the sequencer's result selects as bare numbers, where the sequencer's
+  package now names them.
+- No test writes `FWDk` or `FWD_SPEED` between the grant of a port job and its last result. The grant-clock
+  rule of the specification is built but not exercised directly.
+- A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
+  that time lands in the upstream node's loop difference. The line's master takes it from its own model of
+  the frame length, and no forwarding constant covers it.
 - `make ci` took 41 minutes on 8 cores against the aim of half an hour. `test` (16 minutes) and `coverage`
   (17 minutes) each end with one long run on one core, `line_jitter_def` and `line_holdover_def`, and the
   targets run one after the other.
