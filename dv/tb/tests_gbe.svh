@@ -342,11 +342,13 @@ task automatic gbe_codes();
   // CODE_RANGE reads one from two clocks after the sampling clock
   for (int pass = 0; pass < 2 * NUM_PORTS; pass++) begin
     longint unsigned at;
+    longint unsigned done;
     int port;
     port = pass / 2;
     at = tb_if.cycle + 40;
+    done = at + 30;
     if (port == 0) begin
-      void'(frame_send(at, 5'd30 + 5'(pass % 2), none, 20, 1'b1, gbe_fpu(), 1'b1));
+      done = frame_send(at, 5'd30 + 5'(pass % 2), none, 20, 1'b1, gbe_fpu(), 1'b1);
     end else begin
       frame_put_sof(0, at - 30, 5'd3, 1'b1);
       frame_put_sof(port, at, 5'd31, 1'b1);
@@ -361,17 +363,19 @@ task automatic gbe_codes();
       chk.check_eq($sformatf("CODE_RANGE two clocks after, port %0d", port), data[4],
                    gbe_taken(1));
     end
-    clk_rst.before_edge(at + 120);
+    // Let the frame end before the next start of frame to keep the spacing
+    clk_rst.before_edge((done + 60 > at + 120) ? done + 60 : at + 120);
     gbe_clear_status();
   end
 
   // A 100 Mb/s event with bit 4 set never sets CODE_RANGE
   for (int c = 16; c < 32; c++) begin
     longint unsigned at;
+    longint unsigned done;
     at = tb_if.cycle + 40;
-    void'(frame_send(at, 5'(c), none, 20, 1'b1, fpu100, 1'b0));
+    done = frame_send(at, 5'(c), none, 20, 1'b1, fpu100, 1'b0);
     fspeed[at].code_high[0] = 1'b1;
-    clk_rst.before_edge(at + 100);
+    clk_rst.before_edge(done + 60);
   end
   frame_check_reg("RX_STATUS after 100 Mb/s codes with bit 4 set", REG_RX_STATUS);
   chk.check_eq("no CODE_RANGE from 100 Mb/s events in the model", fmodel.rx_code_range, 1'b0);

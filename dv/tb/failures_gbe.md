@@ -5,10 +5,10 @@ disagree with the RTL or meet a point that the specification leaves open. Each
 entry names its tests and the section of the Otley-DC interface specification
 it rests on. The RTL first compared was the base of the addition, in which
 the package constants, the new ports and the build parameter exist but the
-units do not use them yet. Since then the datagram engine and the `ID` bit
-have landed, which closed G1, G6 and G7. The other entries wait for the port
-latches and the sequencer, and their tests stay listed as known issues until
-then.
+units do not use them yet. The datagram engine, the `ID` bit, the port latches,
+the sequencer and the host interface of the addition have since landed, which
+closed G1 to G7, and every `gbe_*` test now passes on its builds. G8 stays
+open until the specification decides it.
 
 ## G1. ID bit 12 (closed)
 
@@ -21,7 +21,7 @@ Section Host interface, Registers: `ID` bit [12] says that the gigabit ports
 are built, and the default build reads 0xDC11_1F24. The block reads
 0xDC11_0F24.
 
-## G2. FWD_SPEED is not mapped
+## G2. FWD_SPEED is not mapped (closed)
 
 Tests `gbe_*` on every build, and `host_map_*`, `host_reset_*` and
 `host_random*` on the default and the minimal build.
@@ -30,7 +30,7 @@ Section Port receive latches, Registers: `FWD_SPEED` at 0x13C is RW and stays
 mapped in every build, reading zero where the feature is removed. An APB read
 or write of 0x13C ends with `pslverr` high.
 
-## G3. Gigabit starts of frame are converted at 100 Mb/s
+## G3. Gigabit starts of frame are converted at 100 Mb/s (closed)
 
 Tests `gbe_trim_clamp_def`, `gbe_mixed_def`, `gbe_wrap32_def`, `gbe_random_def*`.
 
@@ -41,7 +41,7 @@ fraction byte are larger by 473 - 14c units, which is `raw0 - (1455 + 30c)`.
 The same holds on ports 1 to 3 and for the inserted system-time bytes of a
 gigabit frame.
 
-## G4. No status bits of the addition
+## G4. No status bits of the addition (closed)
 
 Tests `gbe_codes_def`, `gbe_speed_change_def`, `gbe_mixed_def`.
 
@@ -51,7 +51,7 @@ Section Port receive latches, Gigabit ports: CODE_RANGE after a gigabit code of
 speed. `RX_STATUS` reads 0xF01 after a measurement in which each of them is
 expected, and `LOOPk` is formed whatever the tag.
 
-## G5. IRQ_SPEED never raised
+## G5. IRQ_SPEED never raised (closed)
 
 Tests `irq_all_def`, `gbe_speed_change_def`.
 
