@@ -1966,11 +1966,11 @@ task automatic sync_next_clocks();
     sync_compare("next registers");
   end
   foreach (checked[n, k, o]) begin
+    string when;
     if (n == 1 && !SYNC1_EN) continue;
     if (k == NEXT_START && o != 1) continue;
     if (n == 0 && (k == NEXT_BASE || k == NEXT_TARGET1)) continue;
     if (n == 1 && k == NEXT_TARGET0) continue;
-    string when;
     when = k == NEXT_START ? "in the first free clock after" : o == 0 ? "one clock before" :
            "in the clock of";
     chk.note($sformatf("SYNC%0d_NEXT %s read %s the change: %0d times", n, kind_names[k], when,
