@@ -7,8 +7,8 @@ it rests on. The RTL first compared was the base of the addition, in which
 the package constants, the new ports and the build parameter exist but the
 units do not use them yet. The datagram engine, the `ID` bit, the port latches,
 the sequencer and the host interface of the addition have since landed, which
-closed G1 to G7, and every `gbe_*` test now passes on its builds. G8 stays
-open until the specification decides it.
+closed G1 to G7. The specification has since decided G8 as the model assumed.
+Every `gbe_*` test now passes on its builds.
 
 ## G1. ID bit 12 (closed)
 
@@ -81,10 +81,13 @@ Time-datagram engine, Byte-interface spacing: BAD_FRAME alone (`DG_STATUS`
 0x004). Seen: 0x006, BAD_FRAME and SPACING. A good end 13 clocks after its
 start of frame sets SPACING, as expected.
 
-## G8. Open point: TAG_MISMATCH without loop differences
+## G8. TAG_MISMATCH without loop differences (closed)
+
+Tests `gbe_mixed_noloopdiff`, `gbe_speed_change_noloopdiff` and
+`gbe_random_noloopdiff_s1`.
 
 With `LOOP_DIFF_EN` = 0 and `GBE_EN` = 1 (build `no_loopdiff`), `FWD_SPEED`
-reads zero and no `LOOPk` exists. The specification does not say whether a
-gigabit capture then sets TAG_MISMATCH against the zero tag. The model
-assumes that no tag is checked without loop differences, and no gigabit test
-runs on that build until the specification decides.
+reads zero and no `LOOPk` exists. Section Port receive latches, Gigabit ports
+now states that no tag is compared and TAG_MISMATCH is never set without loop
+differences, which the model already assumed. The three tests above run on
+that build and pass.
