@@ -1186,6 +1186,15 @@ task automatic servo_random();
       resets++;
     end
   end
+
+  // Close with a lock when the random operations left the monitor short of track
+  if (!servo_track_seen) begin
+    chk.note("track not reached by the random operations: closing with a lock");
+    servo_write(REG_CTRL, 32'h1);
+    servo_program(32'h0208_0409, 161_000, 8_000, 16'd3);
+    for (int n = 0; n < 8 && !servo_track_seen; n++)
+      servo_update((n % 2 == 0) ? 64'sd100 : -64'sd100, $sformatf("closing lock %0d", n));
+  end
   servo_finish("random");
   chk.note($sformatf(
            "%0d resets in mid-run, track %s, holdover %s, %0d dropped in the model",
