@@ -310,7 +310,7 @@ Subset
 The run takes these entries of ``dv/tests.list``:
 
 * every ``tb_top`` entry of every build that starts from reset and has no
-  build option of its own, except the two ``sync_jitter`` runs (245 of 296
+  build option of its own, except the two ``sync_jitter`` runs (276 of 329
   entries),
 * every unit testbench entry of the time base, port latches, datagram engine,
   servo and monitor that starts from reset and has no build option of its own
@@ -396,8 +396,13 @@ the report reads each bin's hit count from the merged coverage data.
      - An update is clamped on each side, a new trim is cut to the slew
        limit, and the integrator is held by anti-windup
    * - ``cg_dg_status``
-     - One bin for each ``DG_STATUS`` bit
+     - One bin for each ``DG_STATUS`` bit from 0 to 7
      - The datagram engine sets that error bit
+   * - ``cg_dg_gbe``
+     - ``speed`` dropped; ``early_end`` bad, good
+     - A difference is dropped because ``DELAY`` belongs to the other port-0
+       speed (``DG_STATUS`` bit 8), and a frame ends bad and good less than
+       42 clocks after its port-0 start of frame
    * - ``cg_corner``
      - ``port_wrap32`` wrapped; ``reference_read_write`` same_strobe
      - A downstream port's converted time is below port 0's in the low 32
@@ -411,20 +416,30 @@ the report reads each bin's hit count from the merged coverage data.
        binds it to every time base, so the time base unit testbench counts
        too
    * - ``cg_irq``
-     - One bin for each of the 15 interrupt sources
+     - One bin for each of the 16 interrupt sources
      - The source pulses its event
+   * - ``cg_gbe``
+     - ``port1_pair`` to ``port3_pair``, each slow_slow, slow_gbe, gbe_slow,
+       gbe_gbe; ``port0_speed`` to ``port3_speed`` gbe; ``code_range`` set;
+       ``port1_mismatch`` to ``port3_mismatch`` set; ``port0_changed`` to
+       ``port3_changed`` set; ``speed_irq`` raised
+     - A port job converts a capture with each pair of port-0 and port-k
+       speeds, each port holds a capture at 1 Gb/s, CODE_RANGE and each
+       port's TAG_MISMATCH and SPEED_CHANGED are set, and the speed
+       interrupt is raised
 
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` in ``make ci`` on a clean clone (8 cores): all
-250 entries of the subset pass, and 60 of 60 cover points are hit. The run took
-17 minutes, most of it for ``line_holdover_def``, which runs alongside the
-other entries. Six lines and four branches stay unhit: three lines in the
-sequencer, among them the bookkeeping of an assertion for a frame job and a
-time difference requested closer than the spacing rules allow, and in the SYNC
-channel a load while a reported check is pending and a step in the clock of a
-job's last result.
+Measured with ``make coverage`` (four jobs, on a machine shared with other
+runs): all 289 entries of the subset pass, and 89 of 89 cover points are hit.
+The run took 18 minutes, most of it for ``line_holdover_def``, which runs
+alongside the other entries. Ten lines and four branches stay unhit. Seven
+lines are in the sequencer, among them the bookkeeping of an assertion for a
+frame job and a time difference requested closer than the spacing rules
+allow. Four of the seven came with the gigabit ports and have not been
+classified yet. The other three are in the SYNC channel, a load while a
+reported check is pending and a step in the clock of a job's last result.
 
 .. list-table::
    :header-rows: 1
@@ -433,17 +448,17 @@ job's last result.
      - Lines
      - Branches
    * - Default
-     - 1,745 of 1,759 (99.2%)
-     - 591 of 603 (98.0%)
+     - 1,821 of 1,839 (99.0%)
+     - 645 of 657 (98.2%)
    * - Minimal
-     - 1,532 of 1,614 (94.9%)
-     - 485 of 515 (94.2%)
+     - 1,545 of 1,636 (94.4%)
+     - 495 of 525 (94.3%)
    * - Unit testbenches
-     - 714 of 767 (93.1%)
-     - 271 of 286 (94.8%)
+     - 781 of 834 (93.6%)
+     - 325 of 340 (95.6%)
    * - All builds merged, against 90%
-     - 1,753 of 1,759 (99.7%)
-     - 599 of 603 (99.3%)
+     - 1,829 of 1,839 (99.5%)
+     - 653 of 657 (99.4%)
 
 Verilator differences
 ~~~~~~~~~~~~~~~~~~~~~

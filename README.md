@@ -153,18 +153,18 @@ LATCH unit has no inputs.
 
 ### Coverage
 
-Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` over 250 entries of the
+Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` over 289 entries of the
 test list (the subset and its reasons are in `doc/verification.rst`), with three exclusions, each with its
-reason in `dv/coverage/exclusions.txt`. All 60 cover points of the test plan are hit, among them every SYNC
+reason in `dv/coverage/exclusions.txt`. All 89 cover points of the test plan are hit, among them every SYNC
 mode and the past-start rule, both LATCH modes on both edges of both inputs, every monitor state and
-transition, the reference lost for 1,000 cycles and returning with a step, every `DG_STATUS` error and every
-interrupt source.
+transition, the reference lost for 1,000 cycles and returning with a step, every `DG_STATUS` error, every
+interrupt source, and every pair of port speeds on each downstream port with the gigabit status bits.
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 1,745 of 1,759 (99.2%) | 591 of 603 (98.0%) |
-| Minimal | 1,532 of 1,614 (94.9%) | 485 of 515 (94.2%) |
-| All builds and unit testbenches merged, target 90% | 1,753 of 1,759 (99.7%) | 599 of 603 (99.3%) |
+| Default | 1,821 of 1,839 (99.0%) | 645 of 657 (98.2%) |
+| Minimal | 1,545 of 1,636 (94.4%) | 495 of 525 (94.3%) |
+| All builds and unit testbenches merged, target 90% | 1,829 of 1,839 (99.5%) | 653 of 657 (99.4%) |
 
 ### Three-node line
 
@@ -220,7 +220,7 @@ is the specification's.
   a generate loop against another instance. The assertions run in every simulation of `make test`. The
   sequencer and SYNC unit testbenches do not run in Verilator (`doc/verification.rst`, section Coverage) and
   are left out of the coverage run.
-  The merged run leaves six lines and four branches unhit (`doc/verification.rst`, section Coverage).
+  The merged run leaves ten lines and four branches unhit (`doc/verification.rst`, section Coverage).
 - A frame or port job reads the offset in force after its grant, so an `OFFSET` write in those clocks can give
   it a torn offset. Every such measurement is flagged INVALID, as the specification states, and the
   reference model checks the flag but not the values.
