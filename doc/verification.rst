@@ -530,12 +530,15 @@ Results
 Measured with ``make coverage`` (four jobs, on a machine shared with other
 runs): all 289 entries of the subset pass, and 89 of 89 cover points are hit.
 The run took 18 minutes, most of it for ``line_holdover_def``, which runs
-alongside the other entries. Ten lines and four branches stay unhit. Seven
-lines are in the sequencer, among them the bookkeeping of an assertion for a
-frame job and a time difference requested closer than the spacing rules
-allow. Four of the seven came with the gigabit ports and have not been
-classified yet. The other three are in the SYNC channel, a load while a
-reported check is pending and a step in the clock of a job's last result.
+alongside the other entries. The four lines that came with the gigabit ports
+and stayed unhit are the constant function that fills the sequencer's gigabit
+table during elaboration, which never runs in simulation, and they are excluded
+like the 100 Mb/s table's function. The figures below apply the four
+exclusions to the data of that run. Six lines and four branches stay unhit.
+Three lines are in the sequencer, among them the bookkeeping of an assertion
+for a frame job and a time difference requested closer than the spacing rules
+allow. The other three are in the SYNC channel, a load while a reported check
+is pending and a step in the clock of a job's last result.
 
 .. list-table::
    :header-rows: 1
@@ -544,16 +547,16 @@ reported check is pending and a step in the clock of a job's last result.
      - Lines
      - Branches
    * - Default
-     - 1,821 of 1,839 (99.0%)
+     - 1,821 of 1,835 (99.2%)
      - 645 of 657 (98.2%)
    * - Minimal
-     - 1,545 of 1,636 (94.4%)
+     - 1,545 of 1,632 (94.7%)
      - 495 of 525 (94.3%)
    * - Unit testbenches
      - 781 of 834 (93.6%)
      - 325 of 340 (95.6%)
    * - All builds merged, against 90%
-     - 1,829 of 1,839 (99.5%)
+     - 1,829 of 1,835 (99.7%)
      - 653 of 657 (99.4%)
 
 Verilator differences

@@ -163,7 +163,7 @@ LATCH unit has no inputs.
 ### Coverage
 
 Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` over 289 entries of the
-test list (the subset and its reasons are in `doc/verification.rst`), with three exclusions, each with its
+test list (the subset and its reasons are in `doc/verification.rst`), with four exclusions, each with its
 reason in `dv/coverage/exclusions.txt`. All 89 cover points of the test plan are hit, among them every SYNC
 mode and the past-start rule, both LATCH modes on both edges of both inputs, every monitor state and
 transition, the reference lost for 1,000 cycles and returning with a step, every `DG_STATUS` error, every
@@ -171,9 +171,9 @@ interrupt source, and every pair of port speeds on each downstream port with the
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 1,821 of 1,839 (99.0%) | 645 of 657 (98.2%) |
-| Minimal | 1,545 of 1,636 (94.4%) | 495 of 525 (94.3%) |
-| All builds and unit testbenches merged, target 90% | 1,829 of 1,839 (99.5%) | 653 of 657 (99.4%) |
+| Default | 1,821 of 1,835 (99.2%) | 645 of 657 (98.2%) |
+| Minimal | 1,545 of 1,632 (94.7%) | 495 of 525 (94.3%) |
+| All builds and unit testbenches merged, target 90% | 1,829 of 1,835 (99.7%) | 653 of 657 (99.4%) |
 
 ### Three-node line
 
@@ -240,7 +240,7 @@ is the specification's.
   a generate loop against another instance. The assertions run in every simulation of `make test`. The
   sequencer and SYNC unit testbenches do not run in Verilator (`doc/verification.rst`, section Coverage) and
   are left out of the coverage run.
-  The merged run leaves ten lines and four branches unhit (`doc/verification.rst`, section Coverage).
+  The merged run leaves six lines and four branches unhit (`doc/verification.rst`, section Coverage).
 - A frame or port job reads the offset in force after its grant, so an `OFFSET` write in those clocks can give
   it a torn offset. Every such measurement is flagged INVALID, as the specification states, and the
   reference model checks the flag but not the values.
