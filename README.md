@@ -68,7 +68,10 @@ software which features are built (0xDC11_1F24 in the default build, 0xDC11_0001
 
 Everything runs on `i_clk` at 533.33 MHz (1.875 ns), APB included. `i_rst_n` is synchronous and active low,
 and it must come from a register on `i_clk`. The frame-processing unit, the PHY converters and the SYNC and
-LATCH delay cells must deliver and take synchronous signals in the same clock domain. The constraints
+LATCH delay cells must deliver and take synchronous signals in the same clock domain. With gigabit ports the
+frame-processing unit also says the speed of each start of frame on `i_sof_gbe`, delivers it 4 clocks after
+the frame's first byte after the delimiter (3 clocks at 100 Mb/s), and raises `i_dg_frame_end` no more than
+24 clocks after the last check-sequence byte of a gigabit frame. The constraints
 (`syn/odc.sdc` for synthesis, `syn/odc_layout.sdc` for the layout) assume the following about the
 surrounding logic.
 
