@@ -662,6 +662,7 @@ task automatic line_measure_frame(int m, output logic [31:0] loop_seen[NODES],
   logic [31:0]  rx1   [NODES];
   logic [31:0]  frac  [NODES];
   logic [31:0]  status[NODES];
+  logic [31:0]  loop  [NODES];
   line_begin_cycle(next_cycle);
   frame = new(next_cycle);
   dg = frame.add(REG_RX_ARM, 4, 64'h0);
@@ -679,11 +680,15 @@ task automatic line_measure_frame(int m, output logic [31:0] loop_seen[NODES],
         line_read64(node, REG_RX0_LO, rx0[node]);
         line_read(node, REG_RX1, rx1[node]);
         line_read(node, REG_RX_FRAC, frac[node]);
-        line_read(node, REG_LOOP1, loop_seen[node]);
+        line_read(node, REG_LOOP1, loop[node]);
       end
     join_none
   end
   wait fork;
+
+  // Copy the loop differences out after the reads, because an output of a
+  // task may not be written after a timing control
+  loop_seen = loop;
   for (int n = 0; n < NODES; n++) begin
     line_check_measurement(n, frame, m, status[n], rx0[n], rx1[n], frac[n], loop_seen[n]);
     loop_reg_last[n] = loop_seen[n];
