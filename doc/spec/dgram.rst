@@ -260,7 +260,8 @@ clock E + 1 and granted by clock E + 35, which its six operations need to end
 within the 42-clock bound. A ``DELAY`` write on the register path in clock E
 or earlier therefore counts for that frame's compensated time, and one in
 clock E + 35 or later does not. For a write in clocks E + 1 to E + 34 the
-outcome depends on the sequencer's schedule and is not stated. Datagram
+outcome depends on the sequencer's schedule and is not stated, unless the
+write leaves ``DELAY`` unchanged. Datagram
 commits of ``DELAY`` always fall outside this window, because the spacing puts
 the frame end at least 42 clocks before the next start of frame.
 
