@@ -527,14 +527,15 @@ the report reads each bin's hit count from the merged coverage data.
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` (four jobs, on a machine shared with other
-runs): all 289 entries of the subset pass, and 89 of 89 cover points are hit.
-The run took 18 minutes, most of it for ``line_holdover_def``, which runs
-alongside the other entries. The four lines that came with the gigabit ports
-and stayed unhit are the constant function that fills the sequencer's gigabit
-table during elaboration, which never runs in simulation, and they are excluded
-like the 100 Mb/s table's function. The figures below apply the four
-exclusions to the data of that run. Six lines and four branches stay unhit.
+Measured with ``make coverage`` within ``make ci`` (eight jobs): all 289
+entries of the subset pass, and 89 of 89 cover points are hit. The run took 20
+minutes, most of it for ``line_holdover_def``, which runs alongside the other
+entries. The four lines that came with the gigabit ports and would stay unhit
+are the constant function that fills the sequencer's gigabit table during
+elaboration, which never runs in simulation, and they are excluded like the
+100 Mb/s table's function. The helper registers of the SYNC channel's
+concurrent checks count as lines, because the coverage builds keep them and
+leave out only the assertions. Six lines and four branches stay unhit.
 Three lines are in the sequencer, among them the bookkeeping of an assertion
 for a frame job and a time difference requested closer than the spacing rules
 allow. The other three are in the SYNC channel, a load while a reported check
@@ -547,17 +548,17 @@ is pending and a step in the clock of a job's last result.
      - Lines
      - Branches
    * - Default
-     - 1,821 of 1,835 (99.2%)
-     - 645 of 657 (98.2%)
+     - 1,859 of 1,873 (99.3%)
+     - 658 of 671 (98.1%)
    * - Minimal
-     - 1,545 of 1,632 (94.7%)
-     - 495 of 525 (94.3%)
+     - 1,581 of 1,668 (94.8%)
+     - 506 of 539 (93.9%)
    * - Unit testbenches
      - 781 of 834 (93.6%)
      - 325 of 340 (95.6%)
    * - All builds merged, against 90%
-     - 1,829 of 1,835 (99.7%)
-     - 653 of 657 (99.4%)
+     - 1,867 of 1,873 (99.7%)
+     - 667 of 671 (99.4%)
 
 Verilator differences
 ~~~~~~~~~~~~~~~~~~~~~

@@ -109,11 +109,11 @@ The test command is `make ci`, and `.ci/run` calls it. The tools and their versi
 
 ## Measured results
 
-`make ci` on a clean clone with an empty HOME (8 cores, 41 minutes): lint clean on all nine builds, 324 of 324
-test-list entries pass (`make test`, the three-node line included), coverage as below (`make coverage`), the
-structural checks pass on all nine builds (`make elab`), 17 of 17 proof tasks and the exhaustive placement
-check pass (`make formal`), and all 43 rows of the mutant table pass, 40 killed by their tests and 3 proved
-equivalent by eqy (`make mutants`).
+`make ci` on a clean clone with an empty HOME (8 cores, 47 minutes): lint clean on all ten builds, 379 of 379
+test-list entries pass (`make test`, the three-node line at both speeds included), coverage as below
+(`make coverage`), the structural checks pass on all ten builds (`make elab`), 21 of 21 proof tasks and the
+exhaustive placement check pass (`make formal`), and all 55 rows of the mutant table pass, 52 killed by their
+tests, 2 proved equivalent by eqy and 1 waived as equivalent (`make mutants`).
 
 ### Area and timing
 
@@ -174,9 +174,9 @@ interrupt source, and every pair of port speeds on each downstream port with the
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 1,821 of 1,835 (99.2%) | 645 of 657 (98.2%) |
-| Minimal | 1,545 of 1,632 (94.7%) | 495 of 525 (94.3%) |
-| All builds and unit testbenches merged, target 90% | 1,829 of 1,835 (99.7%) | 653 of 657 (99.4%) |
+| Default | 1,859 of 1,873 (99.3%) | 658 of 671 (98.1%) |
+| Minimal | 1,581 of 1,668 (94.8%) | 506 of 539 (93.9%) |
+| All builds and unit testbenches merged, target 90% | 1,867 of 1,873 (99.7%) | 667 of 671 (99.4%) |
 
 ### Three-node line
 
@@ -252,7 +252,7 @@ is the specification's.
   drops one whose delivery clock has a step. Only `servo_monitor_unit` reaches them.
 - The specification leaves open how a `DELAY` write in clocks E + 1 to E + 34 after a port-0 start of frame
   at edge E, or an `OFFSET` write in clocks E + 5 to E + 39, reaches that frame, because the frame job's
-  grant does not show at the ports. The reference model stops a test that writes `DELAY` in that window,
+  grant does not show at the ports. The reference model stops a test that changes `DELAY` in that window,
   and it checks the values of a measurement with an `OFFSET` write in its window only when the measurement
   is not flagged INVALID.
 - Two port-latch fixes for a broken start-of-frame spacing (an arm lost in the clock of a start of frame, and
@@ -281,6 +281,6 @@ is the specification's.
 - A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
   that time lands in the upstream node's loop difference. The line's master takes it from its own model of
   the frame length, and no forwarding constant covers it.
-- `make ci` took 41 minutes on 8 cores against the aim of half an hour. `test` (16 minutes) and `coverage`
-  (17 minutes) each end with one long run on one core, `line_jitter_def` and `line_holdover_def`, and the
-  targets run one after the other.
+- `make ci` took 47 minutes on 8 cores against the aim of half an hour. `test` (about 17 minutes) and
+  `coverage` (20 minutes) each end with one long run on one core, `line_jitter_def` and `line_holdover_def`,
+  and the targets run one after the other.
