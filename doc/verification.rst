@@ -1238,12 +1238,15 @@ data logic, per file in proportion to its eligible changed lines. The 49 such
 lines of ``odc_top.sv`` are port connections that no operator changes, so that
 file has no row. The table's header gives each file's count.
 
-Note that ``draw.sh`` gives ``shuf`` the repeated seed as its random bytes.
+The draws so far gave ``shuf`` the repeated seed as its random bytes.
 ``shuf`` takes its first picks from the first bytes, which every seed so far
-shares (``otley-dc``), so draws with different seeds are far from independent.
-``otley-dc-6`` and ``otley-dc-ring`` both drew lines 137 and 105 of
-``odc_dgram_path.sv``, which M72 and M73 already held, and the ring draw passed
-over them to the next rows of its own order, as the header says.
+shares (``otley-dc``), so those draws with different seeds are far from
+independent. ``otley-dc-6`` and ``otley-dc-ring`` both drew lines 137 and 105
+of ``odc_dgram_path.sv``, which M72 and M73 already held, and the ring draw
+passed over them to the next rows of its own order, as the header says. The
+drawn rows are kept as drawn. ``draw.sh`` now feeds ``shuf`` the SHA-256 of
+the whole seed and a block counter, block after block, so every byte of the
+stream depends on every character of the seed, and the next draw uses it.
 
 Run on their own, 13 of the 16 new rows were killed by their tests at once.
 M77 (the reset value of the wait flag of the ``DELAY`` commit) survived,

@@ -5,6 +5,8 @@
 # Usage: draw.sh SEED COUNT FILE... > rows.tsv
 # With DRAW_SINCE set to a git revision, only lines added or changed since that revision are eligible.
 # Rows are appended to the table by hand; earlier rows are never redrawn.
+# The random bytes of shuf come from SHA-256 of the whole seed and a block counter, so every byte of the
+# stream depends on every character of the seed.
 set -eu
 seed=${1:?seed}
 count=${2:?count}
@@ -59,6 +61,22 @@ if [ -n "${DRAW_SINCE:-}" ]; then
   rm -f "$changed"
 fi
 
+# Random bytes for shuf: SHA-256 of the seed and a block counter, repeated until shuf stops reading
+seeded_bytes() {
+  python3 -c '
+import hashlib, sys
+seed = sys.argv[1].encode()
+out = sys.stdout.buffer
+block = 0
+try:
+    while True:
+        out.write(hashlib.sha256(seed + b"/" + str(block).encode()).digest())
+        block += 1
+except BrokenPipeError:
+    pass
+' "$1" 2> /dev/null
+}
+
 classify() {
   if [[ $1 =~ (if\ \(|==|!=|\&\&|\|\||\?|case|state|valid|_req|_gnt|_busy|_pending|(^|[^0-9])1\'b) ]]; then
     echo control
@@ -93,6 +111,6 @@ for class in control data; do
       got=$((got + 1))
       [ $got -ge "$want" ] && break
     fi
-  done < <(shuf --random-source=<(yes "$seed") "$candidates")
+  done < <(shuf --random-source=<(seeded_bytes "$seed") "$candidates")
 done
 rm -f "$candidates"

@@ -338,9 +338,6 @@ is the specification's.
   build only, and the proof of M86 on the port slot of the `no_ring` build only. The smaller builds have the
   same or fewer instances of the logic involved, M73's line exists only with `RING_EN`, and `no_ring` is the
   only shipped build with slots and without it (Otley-DC verification, section Mutants).
-- `dv/mutants/draw.sh` feeds the repeated seed to `shuf` as its random bytes, and every seed so far begins with
-  the same bytes, so later draws with a new seed are not independent of earlier ones (Otley-DC verification,
-  section Mutants). The draws are kept as drawn.
 - `ring_grant` writes `FWDk`, `RFWDk` and `FWD_SPEED` (tags of both speeds) between a port job's grant and
   its last result. The reference model predicts the grant from the request rule of the specification only
   while the sequencer is otherwise idle, and checks it against the completion clock, so the test keeps other
