@@ -198,6 +198,11 @@ module odc_dgram
   logic                           wr_arm;
   logic                           wr_ignored;
 
+  // Path accesses of a new frame dropped while commits wait
+  logic                           access_drop;
+  logic                           rd_group;
+  logic                           arm_forward;
+
   // Inserted time byte
   logic                           time_late;
   logic      [        BYTE_W-1:0] time_byte;
@@ -279,6 +284,8 @@ module odc_dgram
   assign wr_ring = byte_wr && is_ring;
   assign wr_arm = byte_wr && is_arm;
   assign wr_ignored = byte_wr && !is_time && !is_delay && !is_offset && !is_ring && !is_arm;
+  assign rd_group = rd_snap_new && !access_drop;
+  assign arm_forward = wr_arm && !access_drop;
 
   // Inserted time byte, taken late in the pipeline to leave the frame job more time
   assign time_late = stage3_r.valid && stage3_r.kind == RD_TIME && !comp_valid_r;
@@ -384,7 +391,7 @@ module odc_dgram
       end
 
       // Track the group held in the snapshot
-      if (rd_snap_new) begin
+      if (rd_group) begin
         snap_valid_r <= 1'b1;
       end
 
@@ -420,7 +427,7 @@ module odc_dgram
     if (wr_time) begin
       ref_ns_r[BYTE_W*lane+:BYTE_W] <= i_dg_wdata;
     end
-    if (rd_snap_new) begin
+    if (rd_group) begin
       snap_group_r <= byte_group;
     end
     if (end_good) begin
@@ -431,7 +438,7 @@ module odc_dgram
   // Read pipeline
   always_comb begin
     stage_in.valid = i_dg_valid && i_dg_read;
-    stage_in.kind  = rd_time ? RD_TIME : (rd_snap_new || rd_snap_old) ? RD_SNAP : RD_ZERO;
+    stage_in.kind  = rd_time ? RD_TIME : (rd_group || rd_snap_old) ? RD_SNAP : RD_ZERO;
     stage_in.lane  = lane;
   end
 
@@ -459,19 +466,20 @@ module odc_dgram
   odc_dgram_path #(
       .RING_EN(RING_EN)
   ) u_path (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_sof      (sof_take),
-      .i_end_good (end_good),
-      .i_lane     (lane),
-      .i_word_addr(i_dg_addr[ADDR_MSB:WORD_LSB]),
-      .i_wdata    (i_dg_wdata),
-      .i_rd_group (rd_snap_new),
-      .i_wr_arm   (wr_arm),
-      .i_wr_delay (wr_delay),
-      .i_wr_offset(wr_offset),
-      .i_wr_ring  (wr_ring),
-      .o_dg_req   (o_dg_req)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sof        (sof_take),
+      .i_end_good   (end_good),
+      .i_lane       (lane),
+      .i_word_addr  (i_dg_addr[ADDR_MSB:WORD_LSB]),
+      .i_wdata      (i_dg_wdata),
+      .i_rd_group   (rd_group),
+      .i_wr_arm     (arm_forward),
+      .i_wr_delay   (wr_delay),
+      .i_wr_offset  (wr_offset),
+      .i_wr_ring    (wr_ring),
+      .o_access_drop(access_drop),
+      .o_dg_req     (o_dg_req)
   );
 
   // Time difference job
@@ -743,6 +751,11 @@ module odc_dgram
   ) && !$past(
       o_dg_req.rd, 2
   ) |-> i_dg_rdata === sva_dg_rdata_prev_r);
+
+  // Only an early byte of a new frame loses its access to a waiting commit
+  a_drop_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access_drop && (rd_snap_new || wr_arm) |-> byte_early);
 
   // A reference node never steers
   a_reference_quiet :

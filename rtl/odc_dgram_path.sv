@@ -23,6 +23,7 @@ module odc_dgram_path
     input  logic                       i_wr_delay,
     input  logic                       i_wr_offset,
     input  logic                       i_wr_ring,
+    output logic                       o_access_drop,
     output reg_req_t                   o_dg_req
 );
 
@@ -48,6 +49,8 @@ module odc_dgram_path
   logic                        delay_wait_r;
   logic                        offset_wait_r;
   logic                        ring_wait;
+  logic                        commit_wait;
+  logic                        ahead_r;
 
   // Path request
   logic                        req_rd_r;
@@ -59,6 +62,7 @@ module odc_dgram_path
 
   logic                        delay_take;
   logic                        offset_take;
+  logic                        ring_take;
   logic                        delay_sent;
   logic                        offset_sent;
   logic                        ring_sent;
@@ -71,10 +75,18 @@ module odc_dgram_path
   req_kind_e                   req_kind_nxt;
   logic      [WORD_ADDR_W-1:0] req_addr_nxt;
 
-  // Drop a byte of a new frame while the commit of its register still waits,
-  // so that the commit keeps the bytes of its own frame
-  assign delay_take  = i_wr_delay && !delay_wait_r;
-  assign offset_take = i_wr_offset && !offset_wait_r;
+  // Drop a byte of a new frame while any commit of the previous frame end still
+  // waits, so that each commit keeps the bytes of its own frame and the new
+  // frame's commits never queue behind the old ones
+  assign commit_wait = delay_wait_r || offset_wait_r || ring_wait;
+  assign delay_take  = i_wr_delay && !commit_wait;
+  assign offset_take = i_wr_offset && !commit_wait;
+  assign ring_take   = i_wr_ring && !commit_wait;
+
+  // Let one access of a new frame go ahead of the waiting commits, then drop the
+  // new frame's accesses until the commits have gone. A read cannot be delayed
+  // instead, because the read pipeline has no clock to spare.
+  assign o_access_drop = commit_wait && ahead_r;
 
   // Commits on the path in this clock
   assign delay_sent  = req_wr_r && req_kind_r == REQ_DELAY;
@@ -118,9 +130,6 @@ module odc_dgram_path
     logic [    WORD_W-1:0] stage_ring_r;
     logic [WORD_BYTES-1:0] stage_ring_mask_r;
     logic                  ring_wait_r;
-    logic                  ring_take;
-
-    assign ring_take = i_wr_ring && !ring_wait_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -148,7 +157,7 @@ module odc_dgram_path
     assign ring_wait       = ring_wait_r;
   end else begin : g_no_ring
     logic unused_ring;
-    assign unused_ring     = i_wr_ring || ring_sent;
+    assign unused_ring     = ring_take || ring_sent;
     assign stage_ring      = '0;
     assign stage_ring_mask = '0;
     assign ring_wait       = 1'b0;
@@ -159,11 +168,11 @@ module odc_dgram_path
   // wait one clock each behind it, RING last. A mask that goes out in the clock
   // of a frame end belongs to the previous frame.
   assign byte_access = i_rd_group || i_wr_arm;
-  assign delay_due   = (i_end_good && ((|stage_delay_mask_r && !delay_sent) || i_wr_delay)) ||
+  assign delay_due   = (i_end_good && ((|stage_delay_mask_r && !delay_sent) || delay_take)) ||
                        delay_wait_r;
-  assign offset_due  = (i_end_good && ((|stage_offset_mask_r && !offset_sent) || i_wr_offset)) ||
+  assign offset_due  = (i_end_good && ((|stage_offset_mask_r && !offset_sent) || offset_take)) ||
                        offset_wait_r;
-  assign ring_due    = (i_end_good && ((|stage_ring_mask && !ring_sent) || i_wr_ring)) || ring_wait;
+  assign ring_due    = (i_end_good && ((|stage_ring_mask && !ring_sent) || ring_take)) || ring_wait;
 
   always_comb begin
     req_rd_nxt   = 1'b0;
@@ -195,12 +204,14 @@ module odc_dgram_path
       req_kind_r    <= REQ_BYTE;
       delay_wait_r  <= 1'b0;
       offset_wait_r <= 1'b0;
+      ahead_r       <= 1'b0;
     end else begin
       req_rd_r      <= req_rd_nxt;
       req_wr_r      <= req_wr_nxt;
       req_kind_r    <= req_kind_nxt;
       delay_wait_r  <= delay_due && byte_access;
       offset_wait_r <= offset_due && (byte_access || delay_due);
+      ahead_r       <= commit_wait && (ahead_r || byte_access);
     end
   end
 
@@ -274,6 +285,81 @@ module odc_dgram_path
   a_ring_after_others :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     req_wr_r && req_kind_r == REQ_RING |-> !delay_wait_r && !offset_wait_r);
+
+  // The engine drops an access that its caller still presents
+  a_drop_no_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_access_drop |-> !i_rd_group && !i_wr_arm);
+
+  // Wait of a commit, against a model of the specification's rules. The model
+  // stages a frame's DELAY, OFFSET and RING bytes unless a commit of the last
+  // frame end is still to compete, and gives each commit of a good frame end the
+  // clock of the table, behind a byte of the frame end and the commits before
+  // it. At most one access of a new frame may go ahead, so each commit must
+  // compete no later than one clock after that.
+  localparam int SVA_REGS = 3;
+  localparam longint SVA_AHEAD = 1;
+
+  longint                sva_clock_r;
+  logic   [SVA_REGS-1:0] sva_staged_r;
+  logic   [SVA_REGS-1:0] sva_pending_r;
+  longint                sva_deadline_r[SVA_REGS];
+  logic   [SVA_REGS-1:0] sva_byte;
+  logic   [SVA_REGS-1:0] sva_competes;
+  logic   [SVA_REGS-1:0] sva_left;
+  logic   [SVA_REGS-1:0] sva_due;
+  logic   [SVA_REGS-1:0] sva_overdue;
+  logic                  sva_end_byte;
+
+  assign sva_byte     = {i_wr_ring, i_wr_offset, i_wr_delay};
+  assign sva_competes = {
+    o_dg_req.wr && o_dg_req.addr == REG_RING[ADDR_MSB:WORD_LSB],
+    o_dg_req.wr && o_dg_req.addr == REG_OFFSET_LO[ADDR_MSB:WORD_LSB],
+    o_dg_req.wr && o_dg_req.addr == REG_DELAY[ADDR_MSB:WORD_LSB]
+  };
+  assign sva_left     = sva_pending_r & ~sva_competes;
+  assign sva_due      = sva_left == '0 ? sva_staged_r | sva_byte : sva_staged_r;
+  assign sva_end_byte = (i_rd_group || i_wr_arm) && sva_left == '0;
+
+  always_comb begin
+    for (int r = 0; r < SVA_REGS; r++) begin
+      sva_overdue[r] = sva_left[r] && sva_clock_r >= sva_deadline_r[r];
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_clock_r   <= 0;
+      sva_staged_r  <= '0;
+      sva_pending_r <= '0;
+    end else begin
+      longint next_slot;
+
+      sva_clock_r   <= sva_clock_r + 1;
+      sva_pending_r <= sva_left;
+      if (i_sof) begin
+        sva_staged_r <= '0;
+      end else if (i_end_good) begin
+        sva_staged_r <= '0;
+        next_slot = sva_clock_r + 1 + longint'(sva_end_byte);
+        for (int r = 0; r < SVA_REGS; r++) begin
+          if (sva_due[r]) begin
+            sva_pending_r[r]  <= 1'b1;
+            sva_deadline_r[r] <= next_slot + SVA_AHEAD;
+            next_slot = next_slot + 1;
+          end
+        end
+      end else if (sva_left == '0) begin
+        sva_staged_r <= sva_staged_r | sva_byte;
+      end
+    end
+  end
+
+  // Every commit competes by its bound, and only a commit of the model does
+  a_commit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_overdue == '0);
+  a_commit_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sva_competes & ~sva_pending_r) == '0);
 
   // verilator coverage_on
 `endif
