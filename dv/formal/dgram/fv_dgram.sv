@@ -159,6 +159,8 @@ module fv_dgram
     slot_in.lane  = i_dg_addr[2:0];
     if (!open_r) slot_in.kind = KIND_NONE;
     else if (i_dg_addr[11:3] == REG_SYSTIME_LO[11:3]) slot_in.kind = KIND_TIME;
+    // Take the engine's drop of a group read behind waiting commits as given
+    else if (u_dut.rd_snap_new && u_dut.access_drop) slot_in.kind = KIND_NONE;
     else slot_in.kind = KIND_PATH;
   end
 
