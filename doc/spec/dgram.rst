@@ -169,15 +169,18 @@ A port-0 start of frame that comes while a commit of the previous frame end has
 not yet competed does not discard that commit's bytes, and the commit writes
 them in its clock. Only a broken spacing brings a new frame this early. A
 ``DELAY``, ``OFFSET`` or ``RING`` byte of the new frame sampled at an edge before
-the clock in which the commit of the same register competes is dropped. It is
-neither staged nor counted, and it sets SPACING as every early byte does. A byte
-sampled in that clock or later is staged for the new frame.
+the clock in which the last commit of the previous frame end competes is
+dropped. It is neither staged nor counted, and it sets SPACING as every early
+byte does. A byte sampled in that clock or later is staged for the new frame.
+The commits of a frame end therefore never wait behind those of an earlier one.
 
 A datagram write of ``RX_ARM`` (0x100 to 0x103) is forwarded at its byte and
 reaches the receive latches two clocks after its strobe, so the measurement
-arms in the frame that carries it. Note that an arm byte sampled at edge n
-followed by a port-0 start of frame sampled at edge n + 1 or n + 2, which
-aborts the frame, arms the frame that this start of frame opens.
+arms in the frame that carries it. An arm byte that a broken spacing makes
+meet waiting commits can be dropped instead (`Register path accesses`_). Note
+that an arm byte sampled at edge n followed by a port-0 start of frame sampled
+at edge n + 1 or n + 2, which aborts the frame, arms the frame that this start
+of frame opens.
 
 Writes of any other address in a frame are ignored. Each such byte adds one to
 ``DG_IGNORED``, which stops at 65,535, and sets the sticky bit IGNORED.
@@ -196,7 +199,8 @@ snapshot as it is, so later reads of the group still return it. A datagram
 that reads and writes one register therefore returns the value held before the
 datagram. Unmapped addresses read as 0. When a byte reads and writes
 ``RX_ARM``, its read and its arm go out as one access, and the read sees the
-value before the arm.
+value before the arm. A group read that is dropped behind waiting commits
+(`Register path accesses`_) returns 0 and leaves the snapshot as it is.
 
 Register path accesses
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -256,10 +260,24 @@ or the ``OFFSET`` commit without ``DELAY`` bytes, then competes in clock n + 2,
 the ``OFFSET`` commit after a ``DELAY`` commit in clock n + 3, and the ``RING``
 commit in clock n + 2 + k. No status bit is set for this.
 
-The same holds for the group reads and ``RX_ARM`` writes of a new frame that
-opens while commits of the previous frame end wait, which only a broken spacing
-allows. Such an access competes in clock n + 1, and each commit that would
-compete in that clock competes one clock later, with the commits behind it.
+Only a broken spacing lets a new frame open while commits of the previous
+frame end wait, and its group reads and ``RX_ARM`` writes then meet them. The
+first such access sampled at an edge n before the clock in which the last
+waiting commit competes still competes in clock n + 1. Each commit that would
+compete in that clock or later competes one clock later, with the commits
+behind it. Every later access of the new frame sampled before the clock in
+which the last commit competes is dropped. It makes no access, a read returns
+0 and leaves the snapshot as it is, and an arm does not reach the receive
+latches. The byte sets SPACING as every early byte does. A byte that reads
+the group that the snapshot holds needs no read access, so its read is served
+from the snapshot even when its arm is dropped.
+
+A commit of a good frame end sampled at edge F therefore competes at most one
+clock later than the table gives, and no later than clock F + 5, however many
+strobes follow. At most two accesses of the new frame are dropped, each
+sampled no later than edge F + 4, so only bytes less than 42 clocks after the
+new frame's start of frame, which already break the spacing, can lose their
+access.
 
 Offset and delay
 ~~~~~~~~~~~~~~~~
@@ -275,10 +293,11 @@ new value minus the old one (section `Time base`_). A write on the path in
 clock c changes ``OFFSET`` and the offset in force at the end of clock c, and
 the time and the step strobe show the step in clock c + 3. A datagram commit
 of a good frame end sampled at edge F is on the path in clock F + 2, or F + 3
-after a ``DELAY`` commit, and one clock later still when a byte of the frame
-end took the path first (`Register path accesses`_). Host writes and commits
-that follow each other on the path step one by one, each three clocks after
-its own write, and nothing is merged or queued. A write that leaves
+after a ``DELAY`` commit, one clock later still when a byte of the frame end
+took the path first, and one more when an access of a new frame went ahead of
+it (`Register path accesses`_). Host writes and commits that follow each other
+on the path step one by one, each three clocks after its own write, and
+nothing is merged or queued. A write that leaves
 ``OFFSET`` unchanged steps by zero, so it raises no step strobe.
 
 The frame job of a port-0 start of frame sampled at edge E is requested in
