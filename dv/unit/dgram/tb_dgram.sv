@@ -1022,6 +1022,261 @@ module tb_dgram #(
     check(data[1], $sformatf("SPACING set, DG_STATUS %h", data[10:0]));
   endtask
 
+  // One datagram access on the path as the testbench expects it
+  typedef struct {
+    logic [11:2] addr;
+    bit          rd;
+    bit          wr;
+    logic [7:0]  strobes;
+    logic [63:0] data;
+  } path_access_t;
+
+  // Byte mask of a set of byte strobes
+  function automatic logic [63:0] mask_of(input logic [7:0] strobes);
+    for (int b = 0; b < 8; b++) mask_of[8*b+:8] = {8{strobes[b]}};
+  endfunction
+
+  // Length of the stream, in clocks
+  localparam int STREAM_CLOCKS = 2 * SEQ_BUDGET;
+
+  // Byte of the stream in clock K of pattern P: its address, and whether it reads and arms
+  function automatic void stream_byte(input int pattern, input int k, output logic [11:0] addr,
+                                      output bit rd, output bit arm);
+    logic [11:0] groups[3];
+    groups = '{REG_RX0_LO, REG_RX1, REG_SERVO_STATUS};
+    case (pattern)
+      0: begin
+        addr = 12'(groups[k%3] + k % 8);
+        rd   = 1'b1;
+        arm  = 1'b0;
+      end
+      1: begin
+        addr = 12'(REG_RX_ARM + k % 4);
+        rd   = 1'b0;
+        arm  = 1'b1;
+      end
+      2: begin
+        addr = (k % 2 == 0) ? 12'(groups[(k/2)%2] + k % 8) : 12'(REG_RX_ARM + k % 4);
+        rd   = k % 2 == 0;
+        arm  = k % 2 == 1;
+      end
+      default: begin
+        addr = (k % 2 == 0) ? 12'(REG_RX_ARM + k % 4) : 12'(REG_RX0_LO + k % 8);
+        rd   = 1'b1;
+        arm  = k % 2 == 0;
+      end
+    endcase
+  endfunction
+
+  // A frame ends good at edge F with DELAY, OFFSET and RING bytes staged, with or
+  // without a group read in the same clock, and the next frame opens at F + 1. From
+  // F + 2 on the new frame presents a byte in every clock, each a read of a group
+  // other than the snapshot's, an RX_ARM write or both, so that every byte it can
+  // make an access does. The testbench works out from the specification's rules
+  // which accesses go ahead of the waiting commits and which are dropped, the clock
+  // of every access and every read byte, and checks each commit against the bound.
+  task automatic commit_bound_stream();
+    string pattern_name[4] = '{"group reads", "RX_ARM writes", "reads and RX_ARM writes",
+                               "RX_ARM reads and writes with group reads"};
+    path_access_t want_at[longint];
+    path_access_t seen;
+    logic [63:0] data;
+    logic [11:0] addr;
+    logic [11:3] snap_group;
+    logic [7:0] want;
+    logic [7:0] delay_byte;
+    logic [7:0] offset_byte;
+    logic [7:0] ring_byte;
+    logic [1:0] delay_lane;
+    logic [2:0] offset_lane;
+    logic [2:0] ring_lane;
+    longint end_cycle;
+    logic [11:0] commit_addr[3];
+    longint table_at[3];
+    longint commit_at[3];
+    longint at;
+    int commits;
+    int dropped;
+    int matched;
+    bit snap_valid;
+    bit ahead;
+    bit rd;
+    bit arm;
+    bit rd_new;
+    bit go;
+
+    commits = RING_EN ? 3 : 2;
+    commit_addr = '{REG_DELAY, REG_OFFSET_LO, REG_RING};
+    for (int end_byte = 0; end_byte < 2; end_byte++) begin
+      for (int pattern = 0; pattern < 4; pattern++) begin
+        $display("test: commit bound, a stream of %s after a frame end %s a group read",
+                 pattern_name[pattern], end_byte ? "with" : "without");
+        delay_lane  = 2'(pattern + end_byte);
+        offset_lane = 3'(2 * pattern + end_byte);
+        ring_lane   = 3'(REG_RING[2:0] + 3 - pattern);
+        delay_byte  = 8'(8'h60 + 8 * pattern + end_byte);
+        offset_byte = 8'(8'h90 + 8 * pattern + end_byte);
+        ring_byte   = 8'(8'h01 << pattern);
+        host_write(REG_DELAY, 64'h0000_0000_1234_5678, 8'h0F);
+        host_write(REG_OFFSET_LO, 64'h0, 8'hFF);
+        host_write(REG_DG_STATUS, 64'h7FF, 8'h03);
+        access_log.delete();
+        access_cycle.delete();
+        want_at.delete();
+
+        // Frame A stages one byte of each register
+        start_frame();
+        idle(45);
+        byte_slot(12'(REG_DELAY + delay_lane), 1'b0, 1'b1, delay_byte, 8'h00);
+        byte_slot(12'(REG_OFFSET_LO + offset_lane), 1'b0, 1'b1, offset_byte, 8'h00);
+        byte_slot({REG_RING[11:3], ring_lane}, 1'b0, 1'b1, ring_byte, 8'h00);
+        idle(45);
+
+        // Frame end at edge F, with the frame's last read when asked
+        @(negedge i_clk);
+        frame_end = 1'b1;
+        frame_ok = 1'b1;
+        frame_circ = 1'b0;
+        dg_valid = end_byte;
+        dg_addr = 12'h0E9;
+        dg_read = 1'b1;
+        dg_write = 1'b0;
+        end_cycle = cycle;
+        if (end_byte) begin
+          exp_data.push_back(other_group(9'(12'h0E9 >> 3))[15:8]);
+          exp_due.push_back(end_cycle + DG_RD_LATENCY);
+          want_at[end_cycle+1] = '{addr: 10'(12'h0E8 >> 2), rd: 1'b1, wr: 1'b0, strobes: '0,
+                                   data: '0};
+        end
+
+        // Commits in the clocks of the table
+        for (int j = 0; j < commits; j++) begin
+          table_at[j]  = end_cycle + 1 + end_byte + j;
+          commit_at[j] = table_at[j];
+        end
+
+        // Next frame at F + 1, then a byte in every clock
+        drive_clock(1'b1, 1'b0, 1'b0, 12'h000, 1'b0, 1'b0, 8'h00);
+        snap_valid = 1'b0;
+        ahead = 1'b0;
+        dropped = 0;
+        for (int k = 0; k < STREAM_CLOCKS; k++) begin
+          stream_byte(pattern, k, addr, rd, arm);
+          @(negedge i_clk);
+          sof = 1'b0;
+          frame_end = 1'b0;
+          dg_valid = 1'b1;
+          dg_addr = addr;
+          dg_read = rd;
+          dg_write = arm;
+          dg_wdata = 8'(8'hC0 + k);
+          at = cycle;
+
+          // Access of the byte: the first one sampled before the clock of the last
+          // commit goes ahead and moves the commits that have not competed by then one
+          // clock later, and any later one before that clock is dropped
+          rd_new = rd && !(snap_valid && snap_group == addr[11:3]);
+          go = 1'b0;
+          if (rd_new || arm) begin
+            go = 1'b1;
+            if (at < commit_at[commits-1]) begin
+              if (!ahead) begin
+                ahead = 1'b1;
+                for (int j = 0; j < commits; j++) if (commit_at[j] > at) commit_at[j]++;
+              end else begin
+                go = 1'b0;
+                dropped++;
+              end
+            end
+          end
+          if (go) begin
+            want_at[at+1] = '{addr: addr[11:2], rd: rd_new, wr: arm,
+                              strobes: arm ? 8'h01 << addr[2:0] : 8'h00,
+                              data: {8{8'(8'hC0 + k)}}};
+          end
+
+          // Read byte: the snapshot, the group read on the path, or zero when dropped
+          if (rd) begin
+            want = (rd_new && !go) ? 8'h00 : other_group(addr[11:3])[8*addr[2:0]+:8];
+            exp_data.push_back(want);
+            exp_due.push_back(at + DG_RD_LATENCY);
+          end
+          if (rd_new && go) begin
+            snap_valid = 1'b1;
+            snap_group = addr[11:3];
+          end
+        end
+        idle(SEQ_BUDGET + 1);
+        end_frame(1'b1);
+        idle(SEQ_BUDGET);
+
+        // Commits with the bytes that frame A staged
+        want_at[commit_at[0]] = '{addr: REG_DELAY[11:2], rd: 1'b0, wr: 1'b1,
+                                  strobes: 8'h01 << delay_lane,
+                                  data: 64'(delay_byte) << (8 * delay_lane)};
+        want_at[commit_at[1]] = '{addr: REG_OFFSET_LO[11:2], rd: 1'b0, wr: 1'b1,
+                                  strobes: 8'h01 << offset_lane,
+                                  data: 64'(offset_byte) << (8 * offset_lane)};
+        if (RING_EN) begin
+          want_at[commit_at[2]] = '{addr: REG_RING[11:2], rd: 1'b0, wr: 1'b1,
+                                    strobes: 8'h01 << ring_lane,
+                                    data: 64'(ring_byte) << (8 * ring_lane)};
+        end
+
+        // Each commit lands within one clock of its table clock, and by F + 5
+        for (int j = 0; j < commits; j++) begin
+          at = access_at(commit_addr[j], end_cycle);
+          check(at > 0 && end_cycle + at <= table_at[j] + 1 && at <= 5, $sformatf(
+                "commit of %h at F + %0d, bound F + %0d", commit_addr[j], at,
+                table_at[j] + 1 - end_cycle));
+        end
+        $display("  commits at F + %0d, F + %0d%s, %0d accesses dropped",
+                 access_at(commit_addr[0], end_cycle), access_at(commit_addr[1], end_cycle),
+                 RING_EN ? $sformatf(" and F + %0d", access_at(commit_addr[2], end_cycle)) : "",
+                 dropped);
+
+        // Every access of the window in its clock, and nothing else
+        matched = 0;
+        for (int i = 0; i < access_log.size(); i++) begin
+          at = access_cycle[i];
+          if (at <= end_cycle) continue;
+          seen = '{addr: access_log[i].addr, rd: access_log[i].rd, wr: access_log[i].wr,
+                   strobes: access_log[i].wstrb, data: access_log[i].wdata};
+          if (!want_at.exists(at)) begin
+            check(1'b0, $sformatf("access to %h at F + %0d, none expected",
+                                  {seen.addr, 2'b00}, at - end_cycle));
+          end else begin
+            path_access_t want_access;
+            want_access = want_at[at];
+            matched++;
+            check(seen.addr == want_access.addr && seen.rd == want_access.rd &&
+                  seen.wr == want_access.wr && (!seen.wr || (seen.strobes ==
+                  want_access.strobes && (seen.data & mask_of(seen.strobes)) ==
+                  (want_access.data & mask_of(want_access.strobes)))),
+                  $sformatf("access at F + %0d: %h rd %b wr %b strobes %b, expected %h %b %b %b",
+                            at - end_cycle, {seen.addr, 2'b00}, seen.rd, seen.wr, seen.strobes,
+                            {want_access.addr, 2'b00}, want_access.rd, want_access.wr,
+                            want_access.strobes));
+          end
+        end
+        check(matched == want_at.num(), $sformatf("%0d of %0d expected accesses seen", matched,
+                                                  want_at.num()));
+
+        // Registers and status after the commits
+        host_read(REG_DELAY, data);
+        check(data[31:0] == ((32'h1234_5678 & ~(32'hFF << (8 * delay_lane))) |
+                             (32'(delay_byte) << (8 * delay_lane))),
+              $sformatf("DELAY %h after the commit", data[31:0]));
+        host_read(REG_OFFSET_LO, data);
+        check(data == 64'(offset_byte) << (8 * offset_lane),
+              $sformatf("OFFSET %h after the commit", data));
+        host_read(REG_DG_STATUS, data);
+        check(data[1], $sformatf("SPACING set, DG_STATUS %h", data[10:0]));
+        check(exp_data.size() == 0, $sformatf("%0d read bytes still due", exp_data.size()));
+      end
+    end
+  endtask
+
   // Test sequence
   initial begin
     logic [63:0] data;
@@ -1059,6 +1314,7 @@ module tb_dgram #(
     if ($value$plusargs("TEST=%s", only_test)) begin
       if (only_test == "commit_after_early_sof") commit_after_early_sof();
       else if (only_test == "commit_wait_new_frame") commit_wait_new_frame();
+      else if (only_test == "commit_bound_stream") commit_bound_stream();
       else begin
         failed++;
         $display("unknown test %s", only_test);
