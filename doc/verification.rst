@@ -290,7 +290,17 @@ checks the speed record of ``DELAY`` written by the host and by a commit, a
 ``DELAY`` write in the clock of a port-0 start of frame at the other speed, no
 drop before the first ``DELAY`` write, a speed drop together with a step, and
 early bad and good frame ends. It runs once more with ``GBE_EN`` = 0, where
-the same frames are never dropped. The port latch and sequencer testbenches
+the same frames are never dropped. ``commit_bound_stream``
+(``dgram_unit_commit_bound_stream``, and ``dgram_unit_commit_bound_no_ring``
+with ``RING_EN`` = 0) ends a frame with staged ``DELAY``, ``OFFSET`` and
+``RING`` bytes, with and without a group read in the clock of the frame end,
+opens the next frame one clock later and then presents a byte in every clock
+for 84 clocks: group reads, ``RX_ARM`` writes, both in turn, and bytes that
+read and write ``RX_ARM``. The testbench works out from the specification
+which accesses go ahead of the commits and which are dropped, and checks the
+clock and bytes of every access on the path, every read byte and each commit
+against the bound. Both entries fail against the engine before the bound,
+whose last commit competed in clock F + 87, once the stream had ended. The port latch and sequencer testbenches
 convert starts of frame at both speeds with every code from 0 to
 31. The port latch testbench also runs mixed speeds with matching and stale
 forwarding tags, and follows ``CODE_RANGE``, ``SPEED_CHANGED`` and the speed
@@ -563,7 +573,13 @@ the staged ``OFFSET`` bytes at every port-0 start of frame
 (``dgram_unit_commit_after_early_sof``). Its commit bounds and
 ``a_commit_wait_alone`` hold only while the byte interface keeps its spacing,
 so the builds with ``ODC_SPACING_ERRORS`` leave them out, as they leave out the
-spacing checks of ``odc_dgram``.
+spacing checks of ``odc_dgram``. ``a_commit_bound`` holds whatever the byte
+interface does. It checks every commit against a small model of the
+specification's rules, which stages a frame's bytes, gives each commit of a
+good frame end its clock in the table and allows one clock more for an access
+of a new frame, and ``a_commit_expected`` checks that no other commit reaches
+the path. ``odc_dgram`` checks that only an early byte loses its access to a
+waiting commit (``a_drop_early``).
 
 Proofs
 ------
@@ -601,8 +617,10 @@ exhaustive check of the SYNC placement rule.
    * - Datagram engine ``data``
      - Each read byte is the frame's compensated time (zero before it is
        known), the byte of the register path's group, or zero outside a
-       frame, with the sequencer granting only requests and answering at
-       least two clocks after a grant (``a_time_byte``)
+       frame or for a group read dropped behind waiting commits, with the
+       sequencer granting only requests and answering at least two clocks
+       after a grant (``a_time_byte``). The harness takes the drop from the
+       engine, and simulation checks it against the bound
      - Unbounded (k-induction at 6)
    * - Datagram engine ``cover``
      - A time byte from a known compensated time, a byte from the path and a

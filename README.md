@@ -323,9 +323,6 @@ is the specification's.
   exactly.
 - The specification does not say what happens when a SYNC activation lands in the clock of the last result of
   an earlier SYNC1 check job. The RTL then takes that result, so LATE1 can be set by the old target.
-- Under a broken byte-interface spacing, group reads and `RX_ARM` writes of a new frame go ahead of the
-  `OFFSET` and `RING` commits of the previous frame that still wait, one clock each, and the specification
-  sets no limit on how long a stream of them can hold those commits back.
 - A late first SYNC1 target that stops SYNC0 while an update is pending is reached only by the SYNC unit
   testbench (`sync_unit_late_first_sync1`, with and without fine codes), whose stand-in sequencer holds a
   SYNC1 job of the previous activation so that the first SYNC1 check takes a later time than the SYNC0 check.
