@@ -300,9 +300,9 @@ read and write ``RX_ARM``. The testbench works out from the specification
 which accesses go ahead of the commits and which are dropped, and checks the
 clock and bytes of every access on the path, every read byte and each commit
 against the bound. Both entries fail against the engine before the bound,
-whose last commit competed in clock F + 87, once the stream had ended. The port latch and sequencer testbenches
-convert starts of frame at both speeds with every code from 0 to
-31. The port latch testbench also runs mixed speeds with matching and stale
+whose last commit competed in clock F + 87, once the stream had ended. The
+port latch and sequencer testbenches convert starts of frame at both speeds
+with every code from 0 to 31. The port latch testbench also runs mixed speeds with matching and stale
 forwarding tags, and follows ``CODE_RANGE``, ``SPEED_CHANGED`` and the speed
 interrupt clock by clock in a model of its own. Entries with ``GBE_EN`` = 0
 drive the same speed bits and expect them to be ignored. For cable redundancy
