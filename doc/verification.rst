@@ -1205,6 +1205,12 @@ Run by ``make mutants`` within ``make ci`` (eight job slots), all 66 rows pass:
 61 are killed by their tests and 5 are proved equivalent. M79 left the table
 when the datagram engine's staged-commit fix replaced its line.
 
+Each row's tests run in the order of the table until one fails, so the test
+that kills a row stands first where it is known. The killing tests of M08,
+M38, M40 and M57 stood behind tests that pass on them, and they were moved to
+the front of their rows, which saves one to three top-level builds and runs
+for each.
+
 The proof of M66 has two parts, and both must pass. ``prove`` is the LATCH
 operand miter of the sequencer (section Proofs): the sequencer's grants and
 results do not depend on the operand bits of a LATCH slot outside ``a`` and
