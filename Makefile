@@ -12,7 +12,7 @@ all: ci
 
 # The targets side by side, sharing JOBS job slots, the longest first; each
 # target's log in $(BUILD_DIR)/ci and a verdict line per target
-CI_TARGETS ?= coverage test formal mutants lint elab
+CI_TARGETS ?= test coverage formal mutants lint elab
 
 ci: check-tools
 	@JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) MAKE="$(MAKE)" dv/run_ci.sh $(CI_TARGETS)

@@ -855,10 +855,11 @@ Coverage
 plan's cover points in Verilator 5.052, which runs the testbench sources that
 the simulator runs. ``dv/coverage/run_coverage.sh`` builds each testbench once
 for each build and runs its entries against that executable with their
-plusargs. The C++ of the line, default and minimal builds is compiled with
-``-O1`` (``COVERAGE_CXX_OPT``), and that of the removal builds and the unit
-testbenches with ``-O0`` (``COVERAGE_CXX_OPT_SHORT``): their entries run for
-seconds, so an optimized compile would cost more than it saves. Nothing is
+plusargs. The C++ of a line build is compiled with ``-O1``
+(``COVERAGE_CXX_OPT``), and that of the top-level and unit testbenches with
+``-O0`` (``COVERAGE_CXX_OPT_SHORT``): their entries run for seconds, so an
+optimized compile would cost more than it saves (the default build took 281 s
+to compile at ``-O1``, the removal builds about 135 s at ``-O0``). Nothing is
 compiled with ``-march=native``. Each entry writes its own coverage data, and
 ``verilator_coverage`` merges the data of each build and of all builds, and
 writes an lcov trace of each for viewers. ``dv/coverage/coverage_report.py``
@@ -904,19 +905,30 @@ finished converting the line testbench after 450 s, against 4 s with it.
 Subset
 ~~~~~~
 
-The run takes these entries of ``dv/tests.list``:
+The candidates of the run are these entries of ``dv/tests.list``:
 
 * every ``tb_top`` entry of every build that starts from reset and has no
-  build option of its own, except the two ``sync_jitter`` runs (336 of 408
-  entries),
+  build option of its own, except the two ``sync_jitter`` runs,
 * every unit testbench entry of the time base, sequencer, port latches,
   datagram engine, servo, monitor and SYNC generator that starts from reset
-  and has no build option of its own (21 entries),
-* ``line_holdover_def``, the only entry that loses the reference for 1,000
-  cycles.
+  and has no build option of its own.
+
+``make coverage`` runs the candidates named in ``dv/coverage/subset.list``.
+``dv/coverage/select_subset.py`` makes that list from a run of every candidate
+(``COVERAGE_SUBSET=all``). It counts each RTL line, RTL branch and cover point
+bin of the merged data as the report does, picks entries greedily by the new
+points each adds per second of its run, and stops when the picked entries hit
+every point that the candidates hit. Every candidate it leaves out hits only
+points that the picked entries also hit, so the merged figures of the subset
+equal those of all candidates. The figures of one build alone are lower,
+because an entry of one build can be left out for an entry of another that
+hits the same points. The list must be made again when the RTL, the tests or
+the cover points change, and the run of every candidate is then compared
+with the run of the subset.
 
 A line or branch counts as hit when any entry hits it, so an entry left out
-can only lower the figures. The entries are left out for these reasons:
+can only lower the figures. The candidates leave entries out for these
+reasons:
 
 * An entry with a random start state begins with the same reset as the
   others, and reset clears all control state. The simulator's random start of
@@ -929,10 +941,15 @@ can only lower the figures. The entries are left out for these reasons:
   of 125 µs, the longest runs of the top-level list. Run once against the
   default coverage build, ``sync_jitter_def`` took 14 minutes and hit no line or
   branch that the subset leaves unhit.
-* The other line entries run the same units in the same modes as the
-  top-level entries and take minutes each in Verilator. Run once against the
-  coverage builds, ``line_ref_rw_def`` and ``line_lock_def`` hit no line or branch
-  that the subset leaves unhit.
+* The line entries run the same units in the same modes as the top-level
+  entries and take minutes each in Verilator. Run once against the coverage
+  builds, ``line_ref_rw_def`` and ``line_lock_def`` hit no line or branch that
+  the other candidates leave unhit. ``line_holdover_def`` was a candidate until
+  the top-level entry ``servo_holdover_long_def`` reached the same case (the
+  reference lost for 1,000 cycles of 31.25 µs and returning with a step of
+  1 µs). In a run of every candidate with it, the only point that no other
+  entry hit was that cover point bin (``cg_monitor``, the return after a long
+  loss with a step), and the line entry took 2,178 s of the run's 3,787 s.
 
 Exclusions
 ~~~~~~~~~~
@@ -1317,7 +1334,7 @@ rejected in the partitions of the sequencer's ``a_nxt`` and ``x_nxt``.
 Running the checks
 ------------------
 
-``make ci`` (``dv/run_ci.sh``) starts ``coverage``, ``test``, ``formal``,
+``make ci`` (``dv/run_ci.sh``) starts ``test``, ``coverage``, ``formal``,
 ``mutants``, ``lint`` and ``elab`` side by side, each as its own make call with
 its log in ``build/ci/TARGET.log``. It prints a line when a target starts and
 one when it ends, with its verdict and wall time, and fails when any target
@@ -1331,10 +1348,10 @@ simulation, a Verilator build, a proof, a mutant's build) takes one slot for
 its duration and is pinned to that slot's core, so that no check slows down
 the checks on other cores. ``lint`` and ``elab``, whose checks run one after
 another, take one slot each. Checks wait for a slot in the order in which they
-ask, and no check waits for a slot while it holds one. ``coverage`` starts
-first, because its line build and ``line_holdover_def`` form the longest chain,
-and ``dv/run_tests.sh`` starts the line tests before the other entries, so the
-longest runs take the first slots. One core for every four slots, at most one
+ask, and no check waits for a slot while it holds one. ``test`` starts
+first, because its line tests are the longest runs, and ``dv/run_tests.sh``
+starts the line tests before the other entries, so the longest runs take the
+first slots. One core for every four slots, at most one
 for each entry marked ``@wide`` (``line_jitter_def`` and
 ``line_ring_break_def``, the two longest test runs), is held back, so that the
 simulator's second thread in such a run has a core of its own. A held core
@@ -1345,11 +1362,15 @@ Engines and builds
 ~~~~~~~~~~~~~~~~~~
 
 An entry of ``dv/tests.list`` runs on the simulator unless it is marked
-``@verilator`` (the list's header gives the convention). The 32 random
-top-level entries of the default and minimal builds that start from reset run
-in Verilator with the assertions on, from one build per build. A Verilator
-entry fails on any ``%Error`` line of its log (an assertion, ``$error`` or a
-fatal stop), on a non-zero exit and on a missing or failing closing line.
+``@verilator`` (the list's header gives the convention), and no entry is
+marked. A Verilator entry runs from one build per file list, top and build
+with the assertions on, and fails on any ``%Error`` line of its log (an
+assertion, ``$error`` or a fatal stop), on a non-zero exit and on a missing or
+failing closing line. The 32 random top-level entries of the default and
+minimal builds ran in Verilator in release 1.2. On the simulator,
+``frame_random_def`` takes 15 s with its compile, against 19 s in Verilator
+after a build of 201 s, so the two Verilator builds of ``make test`` were
+dropped and those entries run on the simulator.
 Simulator entries share compiled images through the simulator's cache
 (``SIM_CACHE`` in ``tools/tools.mk``). An entry with a random start state runs
 only on the simulator, and fails when the simulator's random-start options are

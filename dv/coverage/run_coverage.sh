@@ -3,18 +3,22 @@
 #
 # Runs a subset of a test list in Verilator, one build per file list, top and
 # build, and reports line and branch coverage of the RTL and the cover points.
-# The subset and its reasons are given in the verification document. Each
-# build runs its entries as soon as it is made, the line build and its entry
-# first, in the job slots of dv/slots.sh.
+# The candidates and the reasons for them are given in the verification
+# document. The entries run are those of COVERAGE_SUBSET (dv/coverage/subset.list,
+# made by dv/coverage/select_subset.py from a run of every candidate), or every
+# candidate when COVERAGE_SUBSET is "all". Each build runs its entries as soon
+# as it is made, the line build and its entries first, in the job slots of
+# dv/slots.sh.
 set -u
 list=${1:-dv/tests.list}
 build_dir=${BUILD_DIR:-build/coverage}
 jobs=${JOBS:-2}
 cxx_opt=${COVERAGE_CXX_OPT:--O1}
 cxx_opt_short=${COVERAGE_CXX_OPT_SHORT:--O0}
-line_tests=${COVERAGE_LINE_TESTS:-line_holdover_def}
+line_tests=${COVERAGE_LINE_TESTS:-}
 skip_units=${COVERAGE_SKIP_UNITS:-}
 skip_tests=${COVERAGE_SKIP_TESTS:-sync_jitter_def sync_jitter_min}
+subset=${COVERAGE_SUBSET:-dv/coverage/subset.list}
 
 fail() {
   echo "coverage: $*"
@@ -25,6 +29,7 @@ fail() {
 for tool in verilator verilator_coverage python3 timeout xargs; do
   command -v "$tool" > /dev/null || fail "missing tool: $tool"
 done
+[ "$subset" = all ] || [ -f "$subset" ] || fail "missing file: $subset"
 for file in "$list" dv/coverage/coverage.vlt dv/coverage/odc_cover.sv dv/coverage/odc_cover_timebase.sv \
   dv/coverage/exclusions.txt dv/coverage/coverage_report.py; do
   [ -f "$file" ] || fail "missing file: $file"
@@ -35,7 +40,8 @@ mkdir -p "$build_dir/data" "$build_dir/logs" "$build_dir/out" "$build_dir/obj"
 . "$(dirname "${BASH_SOURCE[0]}")/../slots.sh"
 slots_init "$jobs"
 
-# Pick the subset
+# Pick the candidates, then the entries of the subset
+candidates="$build_dir/candidates.list"
 selected="$build_dir/selected.list"
 grep -vE '^\s*(#|$)' "$list" | awk -v line_tests="$line_tests" -v skip_units="$skip_units" \
   -v skip_tests="$skip_tests" '
@@ -52,12 +58,22 @@ grep -vE '^\s*(#|$)' "$list" | awk -v line_tests="$line_tests" -v skip_units="$s
   $2 == "dv/tb/files.f" { print; next }
   $2 == "dv/line/files.f" && ($1 in wanted) { print; next }
   $4 == "unit" && !($2 in skipped) { print }
-' > "$selected"
-[ -s "$selected" ] || fail "no test selected from $list"
+' > "$candidates"
 for name in $line_tests; do
-  grep -q "^$name " "$selected" || fail "line entry $name is not in $list"
+  grep -q "^$name " "$candidates" || fail "line entry $name is not in $list"
 done
-echo "Selected $(wc -l < "$selected") of $(grep -cvE '^\s*(#|$)' "$list") entries of $list"
+if [ "$subset" = all ]; then
+  cp "$candidates" "$selected"
+else
+  names=$(grep -vE '^\s*(#|$)' "$subset")
+  for name in $names; do
+    grep -q "^$name " "$candidates" || fail "subset entry $name is not a candidate of $list"
+  done
+  awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) keep[$1] = 1; next } $1 in keep' "$subset" "$candidates" \
+    > "$selected"
+fi
+[ -s "$selected" ] || fail "no test selected from $list"
+echo "Selected $(wc -l < "$selected") of $(wc -l < "$candidates") candidates ($(grep -cvE '^\s*(#|$)' "$list") entries of $list)"
 
 # Build each file list, top and build once
 build_one() {
@@ -73,11 +89,10 @@ build_one() {
     dv/unit/timebase/*) cover=dv/coverage/odc_cover_timebase.sv ;;
   esac
   # Compile the builds whose entries take less time than an optimized
-  # compile (the removal builds and the unit testbenches) without optimization
+  # compile (every top-level and unit testbench) without optimization
   local opt=$cxx_opt_short
-  case "$flist-$build" in
+  case "$flist" in
     dv/line/*) opt=$cxx_opt ;;
-    dv/tb/*-default | dv/tb/*-minimal) opt=$cxx_opt ;;
   esac
   echo "build  $key ($opt)"
   local start
