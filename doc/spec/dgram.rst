@@ -283,13 +283,28 @@ its own write, and nothing is merged or queued. A write that leaves
 
 The frame job of a port-0 start of frame sampled at edge E is requested in
 clock E + 1 and granted by clock E + 35, which its six operations need to end
-within the 42-clock bound. A ``DELAY`` write on the register path in clock E
-or earlier therefore counts for that frame's compensated time, and one in
-clock E + 35 or later does not. For a write in clocks E + 1 to E + 34 the
-outcome depends on the sequencer's schedule and is not stated, unless the
-write leaves ``DELAY`` unchanged. Datagram commits of ``DELAY`` always fall
-outside this window, because the spacing puts the frame end at least 42 clocks
-before the next start of frame.
+within the 42-clock bound. The job reads the whole of ``DELAY`` once, in its
+grant clock (section `Arithmetic sequencer`_, subsection Request, grant and
+result), and every write changes the register in one clock. A ``DELAY`` write
+on the register path in clock E or earlier therefore counts for that frame's
+compensated time, and one in clock E + 35 or later does not. A write in clocks
+E + 1 to E + 34 gives the frame either the value before the write or the value
+after it, never a mix of the two and never any other value. Which one it
+gives depends on the sequencer's schedule, which does not show at the ports.
+When several writes fall in those clocks, the frame takes the value that
+``DELAY`` holds in one of the clocks E + 1 to E + 35.
+
+The value that the frame takes holds for everything that follows from its
+compensated time: every system-time byte that its datagrams read, and the
+difference of its reference write, which is the ``TIME_DIFF`` value, the
+``o_tdiff`` value that the servo takes and the RANGE bit. Nothing else that
+the engine derives from the frame depends on ``DELAY``. The local time
+``local0`` and the receive latches use ``t0`` and the offset, and the speed
+record and DELAY_STALE depend on the clock of a write, not on its value.
+Datagram commits of ``DELAY`` fall outside these clocks while the byte
+interface keeps its spacing, because the spacing puts the frame end at least
+42 clocks before the next start of frame. A commit that a broken spacing
+brings into them follows the same rule as a host write.
 
 The frame job reads the offset in force in clocks g + 4 and g + 5 of its grant
 clock g. An ``OFFSET`` write on the register path in clock E + 4 or earlier
