@@ -134,6 +134,10 @@ class odc_frame_model;
   // not reach the frame job: its grant comes by clock E + 35
   localparam int DELAY_OPEN_LAST = 34;
 
+  // DELAY values that one frame can take
+  localparam int FORK_MAX = 8;
+  typedef logic [7:0] fork_bytes_t[FORK_MAX];
+
   // Byte-interface spacing, in clocks
   localparam int SPACING_MIN = 42;
 
@@ -212,6 +216,45 @@ class odc_frame_model;
   // Datagram arms on their way to the port latches, each of which reaches
   // them two clocks after its byte, after a port-0 start of frame of that clock
   longint unsigned                 arm_edges         [        $];
+
+  // DELAY commit of the last good frame end, with its register-path clock
+  // and the value before it
+  longint unsigned                 commit_delay_edge;
+  logic            [         31:0] commit_delay_before;
+
+  // Frame whose DELAY was written while its frame job could still wait for
+  // the grant. It takes one of fork_size values, the first the one before the
+  // writes. Every observation keeps the values it agrees with, and the model's
+  // own registers hold those of value fork_pick.
+  bit                              fork_on;
+  int unsigned                     fork_frame;
+  int                              fork_size;
+  int                              fork_pick;
+  logic            [ FORK_MAX-1:0] fork_live;
+  logic            [         31:0] fork_delay        [ FORK_MAX];
+  ts_t                             fork_comp         [ FORK_MAX];
+  ts_t                             fork_diff         [ FORK_MAX];
+  logic            [         63:0] fork_snap         [ FORK_MAX];
+  bit                              snap_forked;
+
+  // Where the frame's value still shows: its difference on the way, in
+  // TIME_DIFF, and as the only possible cause of RANGE and of IRQ_DG_ERR
+  bit                              fork_in_diff;
+  bit                              fork_in_time_diff;
+  bit                              fork_in_range;
+  bit                              fork_in_irq;
+
+  // Read bytes that depend on the value, one per value, by strobe clock
+  fork_bytes_t                     fork_reads        [longint unsigned];
+  int unsigned                     fork_read_id      [longint unsigned];
+
+  // Frames decided for the value before the writes, for the last value, for
+  // one in between, and frames whose value no observation decided
+  int unsigned                     forks;
+  int unsigned                     fork_old;
+  int unsigned                     fork_new;
+  int unsigned                     fork_between;
+  int unsigned                     fork_undecided;
 
   // Difference waiting for its delivery clock
   bit                              diff_pending;
@@ -397,6 +440,24 @@ class odc_frame_model;
     diff_sof_edge = 0;
     diff_deliver = 0;
     diff_value = '0;
+    commit_delay_edge = 0;
+    commit_delay_before = '0;
+    fork_on = 1'b0;
+    fork_frame = 0;
+    fork_size = 0;
+    fork_pick = 0;
+    fork_live = '0;
+    fork_in_diff = 1'b0;
+    fork_in_time_diff = 1'b0;
+    fork_in_range = 1'b0;
+    fork_in_irq = 1'b0;
+    fork_reads.delete();
+    fork_read_id.delete();
+    forks = 0;
+    fork_old = 0;
+    fork_new = 0;
+    fork_between = 0;
+    fork_undecided = 0;
     clear_stage();
     meas_sof_edge = 0;
     meas_step_from = 0;
@@ -419,6 +480,8 @@ class odc_frame_model;
   function void dg_error(int bit_index, longint unsigned at_edge, bit exact = 1'b0);
     dg_status[bit_index] = 1'b1;
     irq_dg_err = 1'b1;
+    if (bit_index == 6) fork_in_range = 1'b0;
+    fork_in_irq = 1'b0;
     unsettle(REG_DG_STATUS, at_edge + (exact ? 1 : JOB_MARGIN));
     unsettle(REG_IRQ_STATUS, at_edge + (exact ? 2 : JOB_MARGIN));
   endfunction
@@ -426,12 +489,19 @@ class odc_frame_model;
   // Deliver a waiting difference once its delivery clock has passed. A step
   // strobe from its start of frame up to the delivery clock drops it with STALE.
   function void resolve(longint unsigned at_edge);
+    bit forked;
+    bit range_before;
+    bit irq_before;
     if (!diff_pending || at_edge <= diff_deliver) return;
     diff_pending = 1'b0;
+    forked = fork_in_diff;
+    fork_in_diff = 1'b0;
     if (step_within(diff_sof_edge, diff_deliver) != 0) begin
       dg_error(5, diff_deliver, 1'b1);
       return;
     end
+    range_before = dg_status[6];
+    irq_before = irq_dg_err;
     time_diff = saturate32(diff_value);
     time_diff_open = 1'b0;
     if (!fits32(diff_value)) dg_error(6, diff_deliver, 1'b1);
@@ -439,6 +509,16 @@ class odc_frame_model;
     unsettle(REG_TIME_DIFF, diff_deliver + 1);
     unsettle(REG_IRQ_STATUS, diff_deliver + 1);
     diffs_applied++;
+
+    // A forked difference decides TIME_DIFF, and RANGE and IRQ_DG_ERR where
+    // the values disagree on the range and nothing else set the bit
+    fork_in_time_diff = forked;
+    if (forked && fork_range_split()) begin
+      fork_in_range = !range_before;
+      fork_in_irq = !irq_before;
+      unsettle(REG_DG_STATUS, diff_deliver + 1);
+      unsettle(REG_IRQ_STATUS, diff_deliver + 2);
+    end
   endfunction
 
   // Frame-side bits of IRQ_STATUS, the others zero; IRQ_LINK is taken in
@@ -455,6 +535,175 @@ class odc_frame_model;
     return value;
   endfunction
 
+  // DELAY forks
+
+  // True while observations can still tell the frame's values apart
+  function bit fork_open();
+    return fork_on && $countones(fork_live) > 1;
+  endfunction
+
+  // True when the live values disagree on RANGE for the waiting difference
+  function bit fork_range_split();
+    bit seen_in;
+    bit seen_out;
+    seen_in  = 1'b0;
+    seen_out = 1'b0;
+    for (int i = 0; i < fork_size; i++) begin
+      if (!fork_live[i]) continue;
+      if (fits32(fork_diff[i])) seen_in = 1'b1;
+      else seen_out = 1'b1;
+    end
+    return seen_in && seen_out;
+  endfunction
+
+  // Put the values of one DELAY into the model's registers
+  function void fork_select(int index);
+    fork_pick = index;
+    if (frame_count == fork_frame) frame_comp = fork_comp[index];
+    if (fork_in_diff) diff_value = fork_diff[index];
+    if (fork_in_time_diff) time_diff = saturate32(fork_diff[index]);
+    if (fork_in_range) dg_status[6] = !fits32(fork_diff[index]);
+    if (fork_in_irq) irq_dg_err = !fits32(fork_diff[index]);
+    if (snap_forked) snap_data = fork_snap[index];
+  endfunction
+
+  // Add a DELAY value that the current frame can take. The first write of a
+  // frame opens its fork with the value before it.
+  function void fork_add(logic [31:0] prior, logic [31:0] value);
+    if (!fork_on || fork_frame != frame_count) begin
+      fork_close();
+      fork_on = 1'b1;
+      fork_frame = frame_count;
+      fork_size = 1;
+      fork_live = 1;
+      fork_delay[0] = prior;
+      fork_comp[0] = frame_t0 - {40'b0, prior};
+      fork_in_diff = 1'b0;
+      fork_in_time_diff = 1'b0;
+      fork_in_range = 1'b0;
+      fork_in_irq = 1'b0;
+      snap_forked = 1'b0;
+      fork_select(0);
+      forks++;
+    end
+    for (int i = 0; i < fork_size; i++) if (fork_delay[i] == value) return;
+    if (fork_size == FORK_MAX) begin
+      $error("frame model: more than %0d DELAY values for the frame of clock %0d", FORK_MAX,
+             frame_sof_edge);
+      return;
+    end
+    fork_delay[fork_size] = value;
+    fork_comp[fork_size] = frame_t0 - {40'b0, value};
+    fork_live[fork_size] = 1'b1;
+    fork_size++;
+  endfunction
+
+  // Count the outcome of the fork. What it still leaves undecided is no
+  // longer compared, as for any value the model cannot decide.
+  function void fork_close();
+    if (!fork_on) return;
+    fork_on = 1'b0;
+    if (fork_open()) begin
+      fork_undecided++;
+      for (int i = 0; i < fork_size; i++) begin
+        if (!fork_live[i]) continue;
+        if (fork_in_diff && fork_diff[i] != diff_value) time_diff_open = 1'b1;
+        if (fork_in_time_diff && saturate32(fork_diff[i]) != time_diff) time_diff_open = 1'b1;
+      end
+      if (fork_in_range) dg_status_open = 1'b1;
+      if (fork_in_irq) irq_open = 1'b1;
+      if (snap_forked) snap_known = 1'b0;
+    end else if (fork_live[0]) begin
+      fork_old++;
+    end else if (fork_live[fork_size-1]) begin
+      fork_new++;
+    end else begin
+      fork_between++;
+    end
+    fork_in_diff = 1'b0;
+    fork_in_time_diff = 1'b0;
+    fork_in_range = 1'b0;
+    fork_in_irq = 1'b0;
+    snap_forked = 1'b0;
+  endfunction
+
+  // Keep the values whose prediction agrees with what was seen, and return
+  // the prediction to compare with. When none agrees, the values stay and the
+  // prediction of the picked one fails the comparison.
+  function logic [63:0] fork_agree(logic [63:0] predicted[FORK_MAX], logic [63:0] seen);
+    logic [FORK_MAX-1:0] agree;
+    agree = '0;
+    for (int i = 0; i < fork_size; i++) if (fork_live[i] && predicted[i] === seen) agree[i] = 1'b1;
+    if (agree == '0) return predicted[fork_pick];
+    fork_live = agree;
+    if (!agree[fork_pick]) begin
+      for (int i = 0; i < fork_size; i++) begin
+        if (agree[i]) begin
+          fork_select(i);
+          break;
+        end
+      end
+    end
+    return predicted[fork_pick];
+  endfunction
+
+  // Read byte of a strobe in clock strobe_edge, seen at the end of its
+  // latency; returns the byte to compare with
+  function logic [7:0] observe_byte(longint unsigned strobe_edge, logic [7:0] seen,
+                                    logic [7:0] predicted);
+    logic [63:0] wide[FORK_MAX];
+    if (!fork_reads.exists(strobe_edge)) return predicted;
+    if (!fork_on || fork_read_id[strobe_edge] != forks) begin
+      $error("frame model: read byte of a DELAY fork that has closed");
+    end else begin
+      foreach (wide[i]) wide[i] = {56'h0, fork_reads[strobe_edge][i]};
+      predicted = 8'(fork_agree(wide, {56'h0, seen}));
+    end
+    fork_reads.delete(strobe_edge);
+    fork_read_id.delete(strobe_edge);
+    return predicted;
+  endfunction
+
+  // Register read on the path in clock at_edge, checked against every value
+  // of an open fork
+  function logic [31:0] observe_reg(logic [11:0] addr, longint unsigned at_edge,
+                                    logic [31:0] seen, output bit known);
+    logic [63:0] wide[FORK_MAX];
+    logic [31:0] value;
+    int keep;
+    value = reg_value(addr, at_edge, known);
+    if (!fork_open()) return value;
+    keep = fork_pick;
+    foreach (wide[i]) wide[i] = '0;
+    for (int i = 0; i < fork_size; i++) begin
+      if (!fork_live[i]) continue;
+      fork_select(i);
+      wide[i] = {32'h0, reg_value(addr, at_edge, known)};
+    end
+    fork_select(keep);
+    if (!known) return value;
+    return 32'(fork_agree(wide, {32'h0, seen}));
+  endfunction
+
+  // Frame-side IRQ_STATUS bits under a mask, checked in the same way
+  function logic [31:0] observe_irq(logic [31:0] mask, logic [31:0] seen, output bit known,
+                                    input longint unsigned at_edge = 0);
+    logic [63:0] wide[FORK_MAX];
+    logic [31:0] value;
+    int keep;
+    value = irq_bits(known, at_edge) & mask;
+    if (!fork_open() || !known) return value;
+    keep = fork_pick;
+    foreach (wide[i]) wide[i] = '0;
+    for (int i = 0; i < fork_size; i++) begin
+      if (!fork_live[i]) continue;
+      fork_select(i);
+      wide[i] = {32'h0, irq_bits(known, at_edge) & mask};
+    end
+    fork_select(keep);
+    return 32'(fork_agree(wide, {32'h0, seen & mask}));
+  endfunction
+
   function void clear_stage();
     foreach (stage_delay[i]) stage_delay[i] = '0;
     foreach (stage_offset[i]) stage_offset[i] = '0;
@@ -468,6 +717,7 @@ class odc_frame_model;
     snap_known = 1'b0;
     snap_group = '0;
     snap_data = '0;
+    snap_forked = 1'b0;
   endfunction
 
   // Job arithmetic
@@ -839,6 +1089,11 @@ class odc_frame_model;
     frame_gbe = gbe;
     frame_job(raw, code, delay, offset_in_force, frame_t0, frame_comp, frame_local, gbe);
     clear_stage();
+
+    // A DELAY commit that a broken spacing puts on the path after this start
+    // of frame reaches the frame job or not
+    if (commit_delay_edge > at_edge && commit_delay_before != delay)
+      fork_add(commit_delay_before, delay);
     foreach (hold_valid[k]) begin
       hold_valid[k] = 1'b0;
       hold_rev[k] = 1'b0;
@@ -1035,6 +1290,11 @@ class odc_frame_model;
           irq_open = 1'b1;
         end else begin
           rdata = time_byte(frame_comp, int'(addr[2:0]));
+          if (fork_open() && fork_frame == frame_count) begin
+            fork_read_id[at_edge] = forks;
+            for (int i = 0; i < FORK_MAX; i++)
+              fork_reads[at_edge][i] = time_byte(fork_comp[i], int'(addr[2:0]));
+          end
         end
       end else begin
         if (!snap_valid || snap_group != addr[11:3]) begin
@@ -1049,10 +1309,34 @@ class odc_frame_model;
           // Leave the port-latch groups open while an earlier arm is still
           // on its way, because the group is read after that arm lands
           if (arm_edges.size() != 0 && addr >= REG_RX_ARM && addr < REG_FWD1) snap_known = 1'b0;
+
+          // Snapshot the group once for each DELAY of an open fork
+          snap_forked = 1'b0;
+          if (fork_open()) begin
+            int keep;
+            bit group_known;
+            bit differ;
+            keep = fork_pick;
+            foreach (fork_snap[i]) fork_snap[i] = '0;
+            for (int i = 0; i < fork_size; i++) begin
+              if (!fork_live[i]) continue;
+              fork_select(i);
+              fork_snap[i] = group_value(addr, group_known);
+            end
+            fork_select(keep);
+            differ = 1'b0;
+            for (int i = 0; i < fork_size; i++)
+              if (fork_live[i] && fork_snap[i] !== snap_data) differ = 1'b1;
+            snap_forked = differ;
+          end
         end
         rdata = snap_data[8*addr[2:0]+:8];
         predicted = snap_known;
         last_read_edge = snap_edge;
+        if (snap_forked && snap_known) begin
+          fork_read_id[at_edge] = forks;
+          for (int i = 0; i < FORK_MAX; i++) fork_reads[at_edge][i] = fork_snap[i][8*addr[2:0]+:8];
+        end
       end
     end
 
@@ -1191,11 +1475,18 @@ class odc_frame_model;
         diff_sof_edge = dg_sof_edge;
         diff_deliver = at_edge + TDIFF_DELIVERY;
         diff_value = tdiff_job(frame_comp, written, four_byte);
+        if (fork_open() && fork_frame == frame_count) begin
+          fork_in_diff = 1'b1;
+          for (int i = 0; i < fork_size; i++)
+            fork_diff[i] = tdiff_job(fork_comp[i], written, four_byte);
+        end
       end
     end
 
     // Commit the staged delay and offset bytes
     if (stage_delay_mask != '0) begin
+      commit_delay_before = delay;
+      commit_delay_edge = (access_edge == at_edge) ? at_edge + 3 : at_edge + 2;
       for (int i = 0; i < 4; i++) if (stage_delay_mask[i]) delay[8*i+:8] = stage_delay[i];
       unsettle(REG_DELAY, at_edge + PATH_MARGIN);
       record_delay_speed(access_edge == at_edge ? at_edge + 3 : at_edge + 2);
@@ -1240,8 +1531,7 @@ class odc_frame_model;
 
   // Host writes that reach the unit at an edge
   // The frame job of a start of frame at edge E takes a DELAY write on the
-  // path up to clock E, and the outcome of one in E + 1 to E + 34 is not stated
-  // unless the write leaves DELAY unchanged
+  // path up to clock E, and one in E + 1 to E + 34 or not
   function void host_write_delay(longint unsigned at_edge, logic [31:0] value);
     logic [31:0] old_delay;
     old_delay = delay;
@@ -1251,9 +1541,11 @@ class odc_frame_model;
     unsettle(REG_DELAY, at_edge + 1);
     if (!frame_seen) return;
     if (at_edge == frame_sof_edge) frame_comp = frame_t0 - {40'b0, delay};
-    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST && value != old_delay)
-      $error("frame model: DELAY write in clock E+%0d of the frame job, whose outcome is not stated",
-             at_edge - frame_sof_edge);
+    if (at_edge > frame_sof_edge && at_edge <= frame_sof_edge + DELAY_OPEN_LAST &&
+        value != old_delay) begin
+      resolve(at_edge);
+      fork_add(old_delay, value);
+    end
   endfunction
 
   function void host_write_offset(longint unsigned at_edge, logic [63:0] value);
@@ -1288,6 +1580,7 @@ class odc_frame_model;
 
   function void host_clear_dg_status(longint unsigned at_edge, logic [10:0] mask);
     dg_status &= ~mask;
+    if (mask[6]) fork_in_range = 1'b0;
     if (mask[5] && mask[6]) dg_status_open = 1'b0;
     unsettle(REG_DG_STATUS, at_edge + 1);
   endfunction
@@ -1300,7 +1593,10 @@ class odc_frame_model;
   function void host_clear_irq(longint unsigned at_edge, logic [31:0] mask);
     if (mask[IRQ_RX_DONE]) irq_rx_done = 1'b0;
     if (mask[IRQ_TIME_DIFF]) irq_tdiff = 1'b0;
-    if (mask[IRQ_DG_ERR]) irq_dg_err = 1'b0;
+    if (mask[IRQ_DG_ERR]) begin
+      irq_dg_err = 1'b0;
+      fork_in_irq = 1'b0;
+    end
     if (mask[IRQ_SPEED]) irq_speed = 1'b0;
     if (mask[IRQ_LINK]) ring.clear_irq_link(at_edge);
     if (mask[IRQ_TIME_DIFF] && mask[IRQ_DG_ERR]) irq_open = 1'b0;
