@@ -205,6 +205,11 @@ function automatic void frame_observe(longint unsigned at_edge);
     fexp_rdata.delete(at_edge);
     fexp_known.delete(at_edge);
   end
+
+  // A byte of a frame that can take more than one DELAY agrees with one of them
+  if (fexp_rdata.exists(at_edge) && fexp_known[at_edge])
+    fexp_rdata[at_edge] = fmodel.observe_byte(at_edge - DG_RD_LATENCY, tb_if.dg_rdata,
+                                              fexp_rdata[at_edge]);
   if (fexp_ring_edge.exists(at_edge)) begin
     if (fexp_rdata.exists(at_edge)) begin
       fexp_rdata[at_edge] = fmodel.ring_byte(fexp_ring_addr[at_edge], fexp_ring_edge[at_edge]);
@@ -401,7 +406,7 @@ task automatic frame_check_reg(string what, logic [11:0] addr, bit strict = 1'b1
   bit known;
   longint unsigned path_edge;
   frame_apb_read(addr, data, path_edge);
-  expected = fmodel.reg_value(addr, path_edge, known);
+  expected = fmodel.observe_reg(addr, path_edge, data, known);
   if (!known) begin
     frame_regs_open++;
     if (strict) chk.check(1'b0, $sformatf("%s (0x%03h): model has no settled value", what, addr));
@@ -470,7 +475,7 @@ task automatic frame_check_irq(string what, bit strict = 1'b1);
   mask[IRQ_RX_DONE] = 1'b1;
   mask[IRQ_TIME_DIFF] = 1'b1;
   mask[IRQ_DG_ERR] = 1'b1;
-  expected = fmodel.irq_bits(known);
+  expected = fmodel.observe_irq(mask, data, known);
   if (path_edge < fmodel.settle[REG_IRQ_STATUS[11:3]] || !known) begin
     frame_regs_open++;
     if (strict) chk.check(1'b0, $sformatf("%s IRQ_STATUS: model has no settled value", what));
@@ -1830,7 +1835,7 @@ task automatic frame_reset_mid();
       at = release_edge + 60;
     end else begin
       // Keep the DELAY write out of the clocks after the start of frame in
-      // which its effect on the frame is not stated
+      // which the frame may or may not take it
       at = round == 1 ? release_edge + 1 : release_edge;
     end
     dgs.delete();
@@ -2837,6 +2842,249 @@ task automatic frame_group_unmapped();
   frame_group_host_side();
 endtask
 
+// DELAY written while a frame job may wait for its grant
+
+// First edge whose time is at or above a value, searching from the current clock
+function automatic longint unsigned frame_edge_at_or_after(logic [95:0] value);
+  longint unsigned edge_num;
+  logic [95:0] gap;
+  edge_num = tb_if.cycle + 1;
+  if (ftime.at(edge_num) < value) begin
+    gap = value - ftime.at(edge_num);
+    edge_num += longint'(real'(gap[95:32]) / 1.875) - 2;
+    if (edge_num < tb_if.cycle + 1) edge_num = tb_if.cycle + 1;
+  end
+  while (edge_num > tb_if.cycle + 1 && ftime.at(edge_num - 1) >= value) edge_num--;
+  while (ftime.at(edge_num) < value) edge_num++;
+  return edge_num;
+endfunction
+
+// Clock of the compare hit of a SYNC0 rise at a target in ns; with fine codes
+// the compare hits 960 units (3.75 ns) early
+function automatic longint unsigned frame_sync_hit(logic [63:0] target_ns);
+  logic [95:0] value;
+  value = {target_ns, 32'h0};
+  if (FINE_EN) value = value - 96'h3_C000_0000 + 96'h1;
+  return frame_edge_at_or_after(value);
+endfunction
+
+// Frames against host DELAY writes in the clocks after their port-0 start of
+// frame. A SYNC0 check requested near the start of frame holds the frame job
+// back by up to its five operations, so that the frame takes the new value
+// for some writes and the old value for others.
+task automatic frame_delay_window();
+  localparam logic [63:0] SYNC_CYCLE_NS = 64'd2000;
+  odc_fpu fpu;
+  int frames;
+  logic [63:0] sync_start;
+  longint unsigned earliest;
+  bit check_by_datagram;
+  int unsigned window_writes;
+  int unsigned boundary_writes;
+  int unsigned outside_writes;
+  int unsigned second_writes;
+  int unsigned range_splits;
+  int unsigned datagram_checks;
+  if (!$value$plusargs("FRAMES=%d", frames)) frames = 160;
+  frame_setup();
+  fpu = new(42, 1'b0);
+  frame_write_delay($urandom_range(400000));
+  window_writes = 0;
+  boundary_writes = 0;
+  outside_writes = 0;
+  second_writes = 0;
+  range_splits = 0;
+  datagram_checks = 0;
+  check_by_datagram = 1'b0;
+
+  // Run SYNC0 in cyclic mode, so that a check is requested after each rise
+  begin
+    longint unsigned path_edge;
+    logic [95:0] now;
+    now = ftime.at(tb_if.cycle + 10);
+    sync_start = now[95:32] + 64'd20_000;
+    frame_apb_write(REG_SYNC0_START_LO, sync_start[31:0], path_edge);
+    frame_apb_write(REG_SYNC0_START_HI, sync_start[63:32], path_edge);
+    frame_apb_write(REG_SYNC0_CYCLE, 32'(SYNC_CYCLE_NS), path_edge);
+    frame_apb_write(REG_SYNC0_WIDTH, 32'd200, path_edge);
+    frame_apb_write(REG_SYNC_CTRL, 32'h1, path_edge);
+    chk.note($sformatf("SYNC0 from %0d ns every %0d ns", sync_start, SYNC_CYCLE_NS));
+  end
+  earliest = tb_if.cycle + 100;
+
+  for (int f = 0; f < frames; f++) begin
+    odc_datagram_t dgs[$];
+    longint unsigned sof;
+    longint unsigned done;
+    longint unsigned hit;
+    longint unsigned path_edge;
+    logic [95:0] now;
+    logic [63:0] count;
+    logic [3:0] code;
+    logic [31:0] old_delay;
+    logic [31:0] new_delay;
+    ts_t comp;
+    int write_at;
+    int second_at;
+    int content;
+    int pos;
+    bit read_frame;
+    bit write_frame;
+    bit four_byte;
+    int unsigned forks_before;
+    string what;
+
+    // Place the start of frame a few clocks around a SYNC0 compare hit, or
+    // now and then well clear of it
+    now = ftime.at(earliest);
+    count = (now[95:32] > sync_start) ? (now[95:32] - sync_start) / SYNC_CYCLE_NS + 1 : 0;
+    hit = frame_sync_hit(sync_start + count * SYNC_CYCLE_NS);
+    while (hit < earliest) begin
+      count++;
+      hit = frame_sync_hit(sync_start + count * SYNC_CYCLE_NS);
+    end
+    sof = ($urandom_range(5) == 0) ? hit + 20 + $urandom_range(400) : hit + $urandom_range(8);
+    if (sof < earliest) sof = earliest;
+
+    // Pick the write clock: in the window, often early in it, on either
+    // boundary, outside it, or none
+    case ($urandom_range(19))
+      0, 1, 2, 3, 4, 5: write_at = $urandom_range(8, 1);
+      6, 7, 8, 9, 10: write_at = $urandom_range(34, 1);
+      11: write_at = 34;
+      12: write_at = 0;
+      13: write_at = 35;
+      14, 15: write_at = -$urandom_range(20, 1);
+      16, 17: write_at = $urandom_range(70, 36);
+      default: write_at = -1000;
+    endcase
+    second_at = 0;
+    if (write_at >= 1 && write_at <= 28 && $urandom_range(7) == 0)
+      second_at = $urandom_range(34, write_at + 3);
+    if (check_by_datagram && write_at >= 1 && write_at <= 34) write_at = -1000;
+    old_delay = fmodel.delay;
+    do new_delay = $urandom_range(400000); while (new_delay == old_delay);
+
+    // Fill the frame with a system-time read, a reference write or both
+    code = 4'($urandom);
+    comp = frame_predict_comp(sof, code);
+    content = $urandom_range(2);
+    read_frame = content != 1;
+    write_frame = content != 0;
+    four_byte = $urandom_range(3) == 0;
+    pos = 0;
+    if (check_by_datagram) begin
+      dgs.push_back(frame_dg_read(REG_TIME_DIFF, 4, pos));
+      dgs.push_back(frame_dg_read(REG_DG_STATUS, 1, pos + 4));
+      pos += 6;
+      datagram_checks++;
+    end
+    if (read_frame && write_frame && $urandom_range(1) == 0) begin
+      // One datagram that reads and writes system time
+      dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'($urandom_range(3000)), 8, pos,
+                                   1'b1));
+      pos += 9;
+    end else begin
+      if (read_frame) begin
+        int first;
+        int len;
+        first = ($urandom_range(3) == 0) ? $urandom_range(3) : 0;
+        len = (first == 0) ? 8 : $urandom_range(8 - first, 1);
+        dgs.push_back(frame_dg_read(REG_SYSTIME_LO + 12'(first), len, pos));
+        pos += len + 1;
+      end
+      if (write_frame) begin
+        logic [63:0] written;
+        written = comp[71:8] + 64'($urandom_range(4000)) - 64'd2000;
+
+        // Now and then a written time that puts the range limit between the
+        // two values of DELAY
+        if ($urandom_range(5) == 0 && write_at >= 1 && write_at <= 34) begin
+          ts_t limit;
+          ts_t spread;
+          spread = ts_t'(new_delay > old_delay ? new_delay - old_delay : old_delay - new_delay) / 2;
+          limit = (new_delay < old_delay) ? ts_t'(32'h7FFF_FFFF) - spread :
+              -ts_t'(33'h8000_0000) + spread;
+          limit = comp - limit - ts_t'(8'h80);
+          written = limit[71:8];
+          four_byte = 1'b0;
+          range_splits++;
+        end
+        dgs.push_back(frame_dg_write(REG_SYSTIME_LO, written, four_byte ? 4 : 8, pos));
+        pos += four_byte ? 5 : 9;
+      end
+    end
+    done = frame_send(sof, code, dgs, pos + 1, 1'b1, fpu);
+
+    // Write DELAY in the chosen clock, and a second value later in the window;
+    // a write is on the register path in the clock after its setup clock
+    what = "no DELAY write";
+    forks_before = fmodel.forks;
+    if (write_at > -1000) begin
+      clk_rst.before_edge(sof + longint'(write_at) - 1);
+      frame_apb_write(REG_DELAY, new_delay, path_edge);
+      fmodel.host_write_delay(path_edge, new_delay);
+      write_at = int'(longint'(path_edge) - longint'(sof));
+      if (write_at >= 1 && write_at <= 34) window_writes++;
+      else if (write_at == 0 || write_at == 35) boundary_writes++;
+      else outside_writes++;
+      what = $sformatf("DELAY 0x%08h to 0x%08h in clock E%0s%0d", old_delay, new_delay,
+                       write_at < 0 ? "" : "+", write_at);
+      if (second_at != 0 && second_at > write_at + 2) begin
+        logic [31:0] third_delay;
+        do third_delay = $urandom_range(400000); while (third_delay == new_delay);
+        clk_rst.before_edge(sof + longint'(second_at) - 1);
+        frame_apb_write(REG_DELAY, third_delay, path_edge);
+        fmodel.host_write_delay(path_edge, third_delay);
+        second_writes++;
+        what = $sformatf("%s, then 0x%08h in clock E+%0d", what, third_delay, path_edge - sof);
+      end
+    end
+    chk.note($sformatf("frame %0d at edge %0d, %0d clocks after a SYNC0 hit, %s%s: %s", f, sof,
+                       longint'(sof) - longint'(hit), read_frame ? "read" : "",
+                       write_frame ? (read_frame ? " and reference write" : "reference write") : "",
+                       what));
+
+    // Compare the registers after the delivery clock, or leave a reference
+    // write to be read by datagram in the next frame
+    clk_rst.before_edge(done + odc_frame_model::TDIFF_DELIVERY + 4);
+    check_by_datagram = write_frame && !read_frame && fmodel.fork_open() && $urandom_range(1) == 0;
+    if (!check_by_datagram) begin
+      frame_check_dg($sformatf("frame %0d", f));
+      frame_clear_dg_status();
+    end
+    if (fmodel.forks != forks_before)
+      chk.note($sformatf("frame %0d: %0d DELAY values, the frame agrees with 0b%0b", f,
+                         fmodel.fork_size, fmodel.fork_live));
+    earliest = tb_if.cycle + 60;
+  end
+  clk_rst.before_edge(frame_last_scheduled() + 80);
+  frame_check_dg("end");
+  frame_finish();
+
+  // Require both values, or the check could not fail on one side
+  fmodel.fork_close();
+  chk.note($sformatf(
+           "%0d writes in the window (%0d with a second one), %0d on its boundaries, %0d outside it, %0d with the range limit between the values, %0d checked by datagram",
+           window_writes,
+           second_writes,
+           boundary_writes,
+           outside_writes,
+           range_splits,
+           datagram_checks
+           ));
+  chk.note($sformatf(
+           "%0d frames with more than one DELAY value: %0d took the value before the writes, %0d the last value, %0d one in between, %0d undecided",
+           fmodel.forks,
+           fmodel.fork_old,
+           fmodel.fork_new,
+           fmodel.fork_between,
+           fmodel.fork_undecided
+           ));
+  chk.check(fmodel.fork_old != 0, "some frame took DELAY from before a write in its window");
+  chk.check(fmodel.fork_new != 0, "some frame took DELAY from after a write in its window");
+endtask
+
 task automatic run_frame_test(string name, output bit found);
   found = 1'b1;
   frame_regs_open = 0;
@@ -2869,6 +3117,7 @@ task automatic run_frame_test(string name, output bit found);
     "frame_errors": frame_errors();
     "frame_end_byte": frame_end_byte();
     "frame_group_unmapped": frame_group_unmapped();
+    "frame_delay_window": frame_delay_window();
     default: found = 1'b0;
   endcase
 endtask
