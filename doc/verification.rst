@@ -52,8 +52,9 @@ edges:
        rules on purpose (NOT_READY, OVERRUN, ARM_LOST), a byte with the frame
        end, delivery of a difference in clock F + 43 with steps on either side
        of the frame end and of the delivery clock, a datagram arm before an
-       aborting start of frame, and a short main-path test that also runs on
-       the netlists
+       aborting start of frame, ``DELAY`` written while the frame job may wait
+       for its grant, and a short main-path test that also runs on the
+       netlists
    * - ``sync_*``
      - SYNC0 and SYNC1 edge times and fine codes in every mode, activation,
        refusals, a start rewritten during activation or already past, update
@@ -124,6 +125,46 @@ The ``*_fwd_default`` entries build the default, minimal, ``no_loopdiff`` and
 which check that a reset, including one in mid-traffic after a write, returns
 ``FWDk`` and ``RFWDk`` to these values (zero where they are not built) and that
 the forward and reversed loop differences measured after it use them.
+
+Delay writes during the frame job
+---------------------------------
+
+A ``DELAY`` write in clocks E + 1 to E + 34 after a port-0 start of frame at
+edge E gives that frame either the old or the new value, and the ports do not
+show which. The frame model then keeps both values for the frame, each with
+its own compensated time and, once the frame ends, its own difference. Every
+later observation of the frame must agree with one of them: each system-time
+byte that the frame reads, ``TIME_DIFF`` read by host or by datagram, and the
+RANGE bit and ``IRQ_DG_ERR`` as long as nothing else can have set them. An
+observation drops the values that it does not agree with, so once one
+observation has told the values apart, the rest of the frame must follow the
+same one. An observation that agrees with no value fails. A second write in
+the same clocks adds its value, and a datagram commit that a broken spacing
+puts into those clocks is treated as a host write. A value that is still
+undecided when the next such write comes is no longer compared, as with the
+other values that the model cannot decide. Writes in clock E and earlier, and
+in clock E + 35 and later, have one outcome and are compared exactly.
+
+``frame_delay_window`` runs 160 frames, each with a system-time read, a 4- or
+8-byte reference write, or both, some of them in one datagram. SYNC0 runs
+every 2 µs, and most starts of frame are placed up to eight clocks after a
+SYNC0 compare hit, so that the SYNC0 job requested after the hit can hold the
+frame job back. The test writes a new ``DELAY`` by host in a random clock from
+E + 1 to E + 34, more often in the first eight, sometimes followed by a second
+value later in those clocks. For contrast it also writes in clocks E and
+E + 35, before and after the window, or not at all. Now and then the written
+time puts the range limit between the two differences, so that RANGE tells the
+values apart as well, and some differences are read by datagram in the next
+frame instead of by host. The test counts the frames that took each value and
+fails when no frame took the old value or no frame took the new one. On the
+default build, seed 1 gives 91 frames with more than one value, of which 78
+took the old value, 12 the new one and 1 a value between two writes.
+
+The servo is off in this test, and the difference that the servo takes is
+compared as ``TIME_DIFF``, which the specification gives as the same value.
+The servo tests take each frame's compensated time from the model at the frame
+end and do not follow two values, so none of them writes ``DELAY`` in those
+clocks.
 
 Cable redundancy in the model
 -----------------------------
@@ -889,7 +930,7 @@ Subset
 The run takes these entries of ``dv/tests.list``:
 
 * every ``tb_top`` entry of every build that starts from reset and has no
-  build option of its own, except the two ``sync_jitter`` runs (336 of 408
+  build option of its own, except the two ``sync_jitter`` runs (338 of 411
   entries),
 * every unit testbench entry of the time base, sequencer, port latches,
   datagram engine, servo, monitor and SYNC generator that starts from reset
@@ -1029,7 +1070,8 @@ Results
 Measured with ``make coverage`` within ``make ci`` (eight job slots): all 358
 entries of the subset pass, and 118 of 118 cover points are hit. The run took
 40 minutes, 23 of them for ``line_holdover_def`` in Verilator, which runs
-alongside the other entries. The lines that would stay unhit are the constant
+alongside the other entries. The two default-build ``frame_delay_window``
+entries joined the subset after that run and have not run with coverage yet. The lines that would stay unhit are the constant
 functions that fill the sequencer's 100 Mb/s and gigabit tables during
 elaboration, which never run in simulation, and they are excluded. The
 assertion sections of the units, with their helper registers, are not counted

@@ -308,11 +308,10 @@ is the specification's.
 - The monitor's drop of a difference within `SERVO_SPACING` of the last, and of one that arrives with a step,
   cannot happen in the block, because the datagram engine delivers differences at least 44 clocks apart and
   drops one whose delivery clock has a step. Only `servo_monitor_unit` reaches them.
-- The specification leaves open how a `DELAY` write in clocks E + 1 to E + 34 after a port-0 start of frame
-  at edge E, or an `OFFSET` write in clocks E + 5 to E + 39, reaches that frame, because the frame job's
-  grant does not show at the ports. The reference model stops a test that changes `DELAY` in that window,
-  and it checks the values of a measurement with an `OFFSET` write in its window only when the measurement
-  is not flagged INVALID.
+- The specification leaves open how an `OFFSET` write in clocks E + 5 to E + 39 after a port-0 start of frame
+  at edge E reaches that frame, because the frame job's grant does not show at the ports and the job reads
+  the offset in two halves. The reference model checks the values of a measurement with an `OFFSET` write in
+  its window only when the measurement is not flagged INVALID.
 - Two port-latch fixes for a broken start-of-frame spacing (an arm lost in the clock of a start of frame, and
   a start of frame in the clock of the last frame result while a port capture waits) are covered only by
   `port_latch_unit_spacing` and `frame_arm_abort_same_clock`. A datagram `OFFSET` commit cannot meet an update
