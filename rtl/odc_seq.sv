@@ -681,10 +681,15 @@ module odc_seq
   a_wide_is_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     x_valid_r && x_op_r.emit |-> (x_op_r.fmt == FMT_WIDE) == x_op_r.hi);
+  logic sva_low_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_low_prev_r <= x_valid_r && !x_op_r.hi;
+  end
+
   a_high_after_low :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) x_valid_r && x_op_r.hi |-> $past(
-      x_valid_r && !x_op_r.hi
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    x_valid_r && x_op_r.hi |-> sva_low_prev_r);
 
   // Every program issues a result before it ends
   a_last_emits :
@@ -734,22 +739,36 @@ module odc_seq
   a_src_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & sva_busy_r) == '0);
 
-  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job_checks
-    // Repeat the reset in both terms. The simulator's disable iff alone lets
-    // this check fail falsely around a reset in mid-traffic.
-    a_src_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_req[j] && !o_gnt[j] |=> i_req[j] || !i_rst_n);
+  // Per-source checks over all sources at once. A held request is kept as a
+  // register of its antecedent, cleared in reset, in place of |=>, which also
+  // avoids the simulator's false failure of disable iff around a reset in
+  // mid-traffic.
+  logic [NUM_JOBS-1:0] sva_wait_r;
+  logic [NUM_JOBS-1:0] sva_over_last;
+  logic [NUM_JOBS-1:0] sva_over_spaced;
 
-    // Last result within the bound, counting the request clock as the first
-    a_budget :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_age_r[j] < 6'(LAST_BOUND));
-
-    // Two clocks less while the frame job and the time difference keep their spacing
-    a_budget_spaced :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sva_unspaced_r == '0 && !sva_close_pair |-> sva_age_r[j] < 6'(SPACED_BOUND));
+  always_ff @(posedge i_clk) begin
+    sva_wait_r <= i_rst_n ? (i_req & ~o_gnt) : '0;
   end
+
+  always_comb begin
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      sva_over_last[j]   = sva_age_r[j] >= 6'(LAST_BOUND);
+      sva_over_spaced[j] = sva_age_r[j] >= 6'(SPACED_BOUND);
+    end
+  end
+
+  a_src_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sva_wait_r & ~i_req) == '0);
+
+  // Last result within the bound, counting the request clock as the first
+  a_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_over_last == '0);
+
+  // Two clocks less while the frame job and the time difference keep their spacing
+  a_budget_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_unspaced_r == '0 && !sva_close_pair |-> sva_over_spaced == '0);
 
   // Check the results against their model at the clock edge, before the
   // registers and the sources update, so every signal holds the value that a
