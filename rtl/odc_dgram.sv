@@ -686,35 +686,54 @@ module odc_dgram
     i_dg_frame_end |-> !i_sof [* SEQ_BUDGET]);
 `endif
 
-  // Fixed read latency
+  // Fixed read latency. The reads and their lanes go down a delay line of
+  // DG_RD_LATENCY clocks, so each check is a one-clock implication. The lines
+  // of an antecedent are cleared in reset, as disable iff ends the open
+  // attempts, and the copies that stand for $past are not.
+  logic [DG_RD_LATENCY-1:0]             sva_read_pipe_r;
+  logic [DG_RD_LATENCY-1:0]             sva_read_hist_r;
+  logic [DG_RD_LATENCY-1:0]             sva_time_pipe_r;
+  logic [DG_RD_LATENCY-1:0][LANE_W-1:0] sva_lane_pipe_r;
+  logic                                 sva_comp_valid_prev_r;
+  logic [         TS_W-1:0]             sva_comp_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_read_pipe_r <= i_rst_n ? {sva_read_pipe_r[DG_RD_LATENCY-2:0], i_dg_valid && i_dg_read} : '0;
+    sva_read_hist_r <= {sva_read_hist_r[DG_RD_LATENCY-2:0], i_dg_valid && i_dg_read};
+    sva_time_pipe_r <= i_rst_n ? {sva_time_pipe_r[DG_RD_LATENCY-2:0], rd_time} : '0;
+    sva_lane_pipe_r <= {sva_lane_pipe_r[DG_RD_LATENCY-2:0], lane};
+    sva_comp_valid_prev_r <= comp_valid_r;
+    sva_comp_prev_r <= comp_r;
+  end
+
   a_read_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dg_valid && i_dg_read |-> ##DG_RD_LATENCY o_dg_rvalid);
+    sva_read_pipe_r[DG_RD_LATENCY-1] |-> o_dg_rvalid);
   a_read_no_extra :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dg_rvalid |-> $past(
-      i_dg_valid && i_dg_read, DG_RD_LATENCY
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dg_rvalid |-> sva_read_hist_r[DG_RD_LATENCY-1]);
 
   // A time byte is the compensated time in the clock before it leaves, or zero
   a_time_byte :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rd_time |-> ##DG_RD_LATENCY o_dg_rdata == ($past(
-      comp_valid_r
-  ) ? BYTE_W'($past(
-      comp_r
-  ) >> (TS_FRAC_W + BYTE_W * $past(
-      lane, DG_RD_LATENCY
-  ))) : BYTE_W'(0)));
+    sva_time_pipe_r[DG_RD_LATENCY-1] |-> o_dg_rdata == (sva_comp_valid_prev_r ? BYTE_W'(
+      sva_comp_prev_r >> (TS_FRAC_W + BYTE_W * sva_lane_pipe_r[DG_RD_LATENCY-1])) : BYTE_W'(0)));
 
   // A stage that holds no read leaves zero behind it
   a_idle_stage_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !stage3_r.valid |-> stage3_r.kind == RD_ZERO);
 
-  // One job at a time, held until its grant
+  // One job at a time, held until its grant. A waiting request is kept as a
+  // register, cleared in reset, in place of |=>.
+  logic sva_tdiff_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_tdiff_wait_r <= i_rst_n && tdiff_req_r && !i_seq_gnt;
+  end
+
   a_tdiff_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tdiff_req_r && !i_seq_gnt |=> tdiff_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_tdiff_wait_r |-> tdiff_req_r);
   a_tdiff_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tdiff_req_r && tdiff_run_r));
   // The operands and the path data in the clock before, for the hold checks.
@@ -729,8 +748,8 @@ module odc_dgram
   end
 
   a_tdiff_opnd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tdiff_req_r && !i_seq_gnt |=>
-    o_seq_opnd === sva_seq_opnd_prev_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_tdiff_wait_r |-> o_seq_opnd === sva_seq_opnd_prev_r);
   a_gnt_only_on_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_gnt |-> o_seq_req);
 
@@ -797,19 +816,39 @@ module odc_dgram
   assign sva_circ_want = RING_EN && i_dg_frame_circ != |i_rev[MAX_PORTS-1:1];
 
   // A speed or circulating drop sets its bit, raises the error interrupt and
-  // requests no job, and nothing else sets the bit
+  // requests no job, and nothing else sets the bit. The drops and the clear
+  // bits of the clock before are registers: those that open an attempt are
+  // cleared in reset, the copies for $past and $rose are not.
+  logic sva_speed_drop_r;
+  logic sva_circ_drop_r;
+  logic sva_speed_clear_r;
+  logic sva_circ_clear_r;
+  logic sva_speed_cause_r;
+  logic sva_circ_cause_r;
+  logic sva_seq_req_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_speed_drop_r   <= i_rst_n && ref_done && sva_speed_want;
+    sva_circ_drop_r    <= i_rst_n && ref_done && sva_circ_want;
+    sva_speed_clear_r  <= i_rst_n && !status_r[ST_SPEED];
+    sva_circ_clear_r   <= i_rst_n && !status_r[ST_CIRC];
+    sva_speed_cause_r  <= ref_done && sva_speed_want;
+    sva_circ_cause_r   <= ref_done && sva_circ_want;
+    sva_seq_req_prev_r <= o_seq_req;
+  end
+
   a_speed_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ref_done && sva_speed_want |=> status_r[ST_SPEED] && o_irq_err && !$rose(o_seq_req));
+    sva_speed_drop_r |-> status_r[ST_SPEED] && o_irq_err && !(o_seq_req && !sva_seq_req_prev_r));
   a_speed_only_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !status_r[ST_SPEED] ##1 status_r[ST_SPEED] |-> $past(ref_done && sva_speed_want));
+    sva_speed_clear_r && status_r[ST_SPEED] |-> sva_speed_cause_r);
   a_circ_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ref_done && sva_circ_want |=> status_r[ST_CIRC] && o_irq_err && !$rose(o_seq_req));
+    sva_circ_drop_r |-> status_r[ST_CIRC] && o_irq_err && !(o_seq_req && !sva_seq_req_prev_r));
   a_circ_only_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !status_r[ST_CIRC] ##1 status_r[ST_CIRC] |-> $past(ref_done && sva_circ_want));
+    sva_circ_clear_r && status_r[ST_CIRC] |-> sva_circ_cause_r);
 
   // A RING commit on the path writes the high word of its group only
   logic ring_commit;
