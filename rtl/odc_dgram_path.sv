@@ -264,18 +264,45 @@ module odc_dgram_path
   // Left out where a test breaks the spacing on purpose, because the bytes of an
   // early frame take the path first.
 `ifndef ODC_SPACING_ERRORS
+  // Follow the open attempts of each ##[1:N] in a shift register: bit i-1 is
+  // an attempt from i clocks before that no commit has met yet. A commit
+  // meets every open attempt, and reset ends them as disable iff does.
+  logic       sva_delay_start;
+  logic       sva_offset_start;
+  logic       sva_ring_start;
+  logic       sva_delay_commit;
+  logic       sva_offset_commit;
+  logic       sva_ring_commit;
+  logic [1:0] sva_delay_open_r;
+  logic [2:0] sva_offset_open_r;
+  logic [3:0] sva_ring_open_r;
+
+  assign sva_delay_start   = i_end_good && (|stage_delay_mask_r || i_wr_delay);
+  assign sva_offset_start  = i_end_good && (|stage_offset_mask_r || i_wr_offset);
+  assign sva_ring_start    = i_end_good && (|stage_ring_mask || i_wr_ring);
+  assign sva_delay_commit  = req_wr_r && req_kind_r == REQ_DELAY;
+  assign sva_offset_commit = req_wr_r && req_kind_r == REQ_OFFSET;
+  assign sva_ring_commit   = req_wr_r && req_kind_r == REQ_RING;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_delay_open_r  <= '0;
+      sva_offset_open_r <= '0;
+      sva_ring_open_r   <= '0;
+    end else begin
+      sva_delay_open_r  <= {sva_delay_open_r[0] & ~sva_delay_commit, sva_delay_start};
+      sva_offset_open_r <= {sva_offset_open_r[1:0] & {2{~sva_offset_commit}}, sva_offset_start};
+      sva_ring_open_r   <= {sva_ring_open_r[2:0] & {3{~sva_ring_commit}}, sva_ring_start};
+    end
+  end
+
   a_delay_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_end_good && (|stage_delay_mask_r || i_wr_delay) |->
-    ##[1:2] req_wr_r && req_kind_r == REQ_DELAY);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_delay_open_r[1] |-> sva_delay_commit);
   a_offset_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_end_good && (|stage_offset_mask_r || i_wr_offset) |->
-    ##[1:3] req_wr_r && req_kind_r == REQ_OFFSET);
+    sva_offset_open_r[2] |-> sva_offset_commit);
   a_ring_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_end_good && (|stage_ring_mask || i_wr_ring) |->
-    ##[1:4] req_wr_r && req_kind_r == REQ_RING);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_ring_open_r[3] |-> sva_ring_commit);
   a_commit_wait_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     delay_wait_r || offset_wait_r || ring_wait |-> !byte_access);
