@@ -442,24 +442,52 @@ module odc_regs
     dg_addr_q <= i_dg_req.addr;
   end
 
+  // Keep the antecedents of the next-clock checks, cleared in reset as
+  // disable iff ends their attempts, and the APB inputs of the clock before
+  logic                       sva_setup_r;
+  logic                       sva_open_r;
+  logic                       sva_write_r;
+  logic                       sva_dg_active_r;
+  logic                       sva_host_waits_r;
+  logic [ $bits(i_paddr)-1:0] sva_paddr_prev_r;
+  logic                       sva_pwrite_prev_r;
+  logic [$bits(i_pwdata)-1:0] sva_pwdata_prev_r;
+  logic [ $bits(i_pstrb)-1:0] sva_pstrb_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_setup_r       <= i_rst_n && i_psel && !i_penable;
+    sva_open_r        <= i_rst_n && apb_open;
+    sva_write_r       <= i_rst_n && apb_write;
+    sva_dg_active_r   <= i_rst_n && dg_active;
+    sva_host_waits_r  <= i_rst_n && state_r == APB_WAIT && dg_active;
+    sva_paddr_prev_r  <= i_paddr;
+    sva_pwrite_prev_r <= i_pwrite;
+    sva_pwdata_prev_r <= i_pwdata;
+    sva_pstrb_prev_r  <= i_pstrb;
+  end
+
   // APB protocol
   a_apb_setup_to_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_setup_r |-> i_penable);
 
   a_apb_hold_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_open |=> i_psel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_open_r |-> i_psel);
 
   a_apb_hold_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_open |=> $stable(i_paddr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_open_r |-> i_paddr === sva_paddr_prev_r);
 
   a_apb_hold_dir :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_open |=> $stable(i_pwrite));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_open_r |-> i_pwrite === sva_pwrite_prev_r);
 
   a_apb_hold_wdata :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_write |=> $stable(i_pwdata));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_write_r |-> i_pwdata === sva_pwdata_prev_r);
 
   a_apb_hold_strb :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_write |=> $stable(i_pstrb));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_write_r |-> i_pstrb === sva_pstrb_prev_r);
 
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable);
@@ -500,14 +528,14 @@ module odc_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == APB_ACCESS |-> !req_r.dg);
 
   a_path_dg_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dg_active |=> req_r.dg);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_dg_active_r |-> req_r.dg);
 
   a_path_dg_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dg_active |=> req_r.addr == dg_addr_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_dg_active_r |-> req_r.addr == dg_addr_q);
 
   a_path_host_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == APB_WAIT && dg_active |=> state_r == APB_WAIT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_host_waits_r |-> state_r == APB_WAIT);
 
   a_path_unwritten_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
