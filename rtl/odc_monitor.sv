@@ -527,11 +527,24 @@ module odc_monitor
   // keeps (Verilator 5.052 takes $stable in a generate loop from another instance)
   logic [$bits(i_tdiff)-1:0] sva_tdiff_prev_r;
 
-  always_ff @(posedge i_clk) sva_tdiff_prev_r <= i_tdiff;
+  // Count the three clocks after a valid in place of |=> [* 3]. The count is
+  // cleared in reset, as disable iff ends the open attempts.
+  logic [1:0] sva_held_left_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_tdiff_prev_r <= i_tdiff;
+    if (!i_rst_n) begin
+      sva_held_left_r <= '0;
+    end else if (i_tdiff_valid) begin
+      sva_held_left_r <= 2'd3;
+    end else if (sva_held_left_r != '0) begin
+      sva_held_left_r <= sva_held_left_r - 1'b1;
+    end
+  end
 
   a_difference_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tdiff_valid |=> (i_tdiff === sva_tdiff_prev_r) [* 3]);
+    sva_held_left_r != '0 |-> i_tdiff === sva_tdiff_prev_r);
 
   // Holdover is reached only when built
   if (!HOLDOVER_EN) begin : g_assert_no_holdover
@@ -640,15 +653,28 @@ module odc_monitor
   end
 
   // A difference decided while an update runs is dropped: DROPPED is set and
-  // no update starts
+  // no update starts. The decision and the clocks after a move are kept in
+  // registers, cleared in reset, in place of |=> and |=> [* FREERUN_MIN - 1].
+  logic                           sva_busy_drop_r;
+  logic [$clog2(FREERUN_MIN)-1:0] sva_move_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_busy_drop_r <= i_rst_n && sva_ctrl_on && sva_diff_q && i_servo_stat.busy;
+    if (!i_rst_n) begin
+      sva_move_gap_r <= '0;
+    end else if (do_move) begin
+      sva_move_gap_r <= $clog2(FREERUN_MIN)'(FREERUN_MIN - 1);
+    end else if (sva_move_gap_r != '0) begin
+      sva_move_gap_r <= sva_move_gap_r - 1'b1;
+    end
+  end
+
   a_drop_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_ctrl_on && sva_diff_q && i_servo_stat.busy |=>
-    dropped_r && !(o_servo_cmd.valid && !o_servo_cmd.move));
+    sva_busy_drop_r |-> dropped_r && !(o_servo_cmd.valid && !o_servo_cmd.move));
 
   a_move_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    do_move |=> !do_move [* FREERUN_MIN - 1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_move_gap_r != '0 |-> !do_move);
 
   // Follow TRIM_CLAMP as the host writes it
   logic [CLAMP_W-1:0] sva_clamp_r;

@@ -261,17 +261,23 @@ module odc_servo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_servo_cmd.valid |-> i_servo_cmd.clamp <= CLAMP_W'(TRIM_CLAMP_MAX));
 
-  // The kind of command and its difference stay put while they are read
+  // The kind of command and its difference stay put while they are read.
+  // $stable as a comparison with a copy from the clock before.
+  logic                                sva_move_prev_r;
+  logic [$bits(i_servo_cmd.tdiff)-1:0] sva_tdiff_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_move_prev_r  <= i_servo_cmd.move;
+    sva_tdiff_prev_r <= i_servo_cmd.tdiff;
+  end
+
   a_move_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|stage_r) && !flush |-> $stable(
-      i_servo_cmd.move
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|stage_r) && !flush |-> i_servo_cmd.move === sva_move_prev_r);
 
   a_difference_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    stage_r[2] && !flush && !i_servo_cmd.move |-> $stable(
-      i_servo_cmd.tdiff
-  ));
+    stage_r[2] && !flush && !i_servo_cmd.move |-> i_servo_cmd.tdiff === sva_tdiff_prev_r);
 
   // Every trim change stays within the slew limit of its command
   wide_t sva_slew_r;
@@ -286,8 +292,18 @@ module odc_servo
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit |-> (trim_nxt - trim_wide <= sva_slew_r) && (trim_wide - trim_nxt <= sva_slew_r));
 
+  // A clock without a commit is kept as a register, cleared in reset, in place of |=>
+  logic                     sva_no_commit_r;
+  logic [$bits(trim_r)-1:0] sva_trim_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_no_commit_r <= i_rst_n && !commit;
+    sva_trim_prev_r <= trim_r;
+  end
+
   a_trim_only_on_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !commit |=> $stable(trim_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_no_commit_r |-> trim_r === sva_trim_prev_r);
 
   // The trim never leaves the largest clamp, nor a clamp it was inside
   a_trim_max :
