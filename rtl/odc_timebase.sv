@@ -280,11 +280,22 @@ module odc_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (applied_trim <= TRIM_CLAMP_MAX) && (applied_trim >= -TRIM_CLAMP_MAX));
 
+  // Delay the requests by two clocks in place of $past and ##2. The line that
+  // opens attempts is cleared in reset, as disable iff ends them, and the copy
+  // for $past is not.
+  logic [1:0] sva_request_r;
+  logic [1:0] sva_landing_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_request_r <= {sva_request_r[0], stage_valid};
+    sva_landing_r <= i_rst_n ? {sva_landing_r[0], stage_valid} : '0;
+  end
+
   a_step_only_on_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> $past(stage_valid, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step |-> sva_request_r[1]);
 
   a_request_lands :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid |-> ##2 o_step);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_landing_r[1] |-> o_step);
 
   a_steady_increment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
