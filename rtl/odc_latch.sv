@@ -199,9 +199,16 @@ module odc_latch
 
 `ifndef SYNTHESIS
       // verilator coverage_off
-      // One job at a time, held until its grant
+      // One job at a time, held until its grant. A waiting request is kept as
+      // a register, cleared in reset, in place of |=>.
+      logic sva_wait_r;
+
+      always_ff @(posedge i_clk) begin
+        sva_wait_r <= i_rst_n && req_r && !i_seq_gnt[s];
+      end
+
       a_req_held :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_seq_gnt[s] |=> req_r);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_wait_r |-> req_r);
       // The operands in the clock before, for the hold check.
       // $stable as a comparison with a copy from the clock before, which each instance
       // keeps (Verilator 5.052 takes $stable in a generate loop from another instance)
@@ -214,8 +221,8 @@ module odc_latch
       end
 
       a_opnd_stable :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_seq_gnt[s] |=>
-        raw_r === sva_raw_prev_r && code_r === sva_code_prev_r);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_wait_r |-> raw_r === sva_raw_prev_r && code_r === sva_code_prev_r);
       a_one_job :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r && conv_r));
       a_result_expected :
@@ -320,9 +327,16 @@ module odc_latch
   a_gnt_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seq_gnt & ~requested) == '0);
 
-  // Nothing leaves the unit in reset
+  // Nothing leaves the unit in reset. The reset of the clock before is a
+  // register in place of |=>.
+  logic sva_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_reset_r <= !i_rst_n;
+  end
+
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> o_seq_req == '0 && !o_irq_latch0 &&
+  assert property (@(posedge i_clk) sva_reset_r |-> o_seq_req == '0 && !o_irq_latch0 &&
     !o_irq_latch1 && !o_irq_latch_overrun);
 
   // An overrun event comes with its OVERRUN bit

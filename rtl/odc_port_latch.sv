@@ -575,10 +575,20 @@ module odc_port_latch
 
 `ifndef SYNTHESIS
   // verilator coverage_off
-  // One frame job at a time, operands held until the grant
+  // One frame job at a time, operands held until the grant. The antecedents
+  // of the clock before are registers, cleared in reset as disable iff ends
+  // their attempts, in place of |=> and of the second clock of a sequence.
+  logic sva_frame_wait_r;
+  logic sva_frame_gnt_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_frame_wait_r <= i_rst_n && o_seq_req[FRAME_JOB] && !i_seq_gnt[FRAME_JOB];
+    sva_frame_gnt_r  <= i_rst_n && i_seq_gnt[FRAME_JOB] && o_seq_req[FRAME_JOB];
+  end
+
   a_frame_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seq_req[FRAME_JOB] && !i_seq_gnt[FRAME_JOB] |=> o_seq_req[FRAME_JOB]);
+    sva_frame_wait_r |-> o_seq_req[FRAME_JOB]);
   // The frame operands in the clock before, for the hold check.
   // $stable as a comparison with a copy from the clock before, which each instance
   // keeps (Verilator 5.052 takes $stable in a generate loop from another instance)
@@ -592,11 +602,13 @@ module odc_port_latch
 
   a_frame_opnd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seq_req[FRAME_JOB] && !i_seq_gnt[FRAME_JOB] |=>
-    frame_ts_r === sva_frame_ts_prev_r && frame_code_r === sva_frame_code_prev_r);
+    sva_frame_wait_r |-> frame_ts_r === sva_frame_ts_prev_r &&
+    frame_code_r === sva_frame_code_prev_r);
+  // The grant clock itself is checked at once, and the clock after it through
+  // the register of a grant that met its request
   a_frame_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_seq_gnt[FRAME_JOB] |-> o_seq_req[FRAME_JOB] ##1 !o_seq_req[FRAME_JOB]);
+    (o_seq_req[FRAME_JOB] || !i_seq_gnt[FRAME_JOB]) && !(sva_frame_gnt_r && o_seq_req[FRAME_JOB]));
   a_frame_no_req_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_req[FRAME_JOB] |-> frame_busy_r);
 
@@ -611,16 +623,17 @@ module odc_port_latch
   if (LOOP_BUILT) begin : g_t0_checks
     logic [$bits(meas_t0)-1:0] sva_meas_t0_prev_r;
     logic                      sva_speed0_prev_r;
+    logic                      sva_port_open_r;
 
     always_ff @(posedge i_clk) begin
       sva_meas_t0_prev_r <= meas_t0;
       sva_speed0_prev_r  <= speed0;
+      sva_port_open_r    <= i_rst_n && (|port_req || |(port_conv & ~port_local));
     end
 
     a_meas_t0_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |port_req || |(port_conv & ~port_local) |=>
-      meas_t0 === sva_meas_t0_prev_r && speed0 === sva_speed0_prev_r);
+      sva_port_open_r |-> meas_t0 === sva_meas_t0_prev_r && speed0 === sva_speed0_prev_r);
   end
 
   // Nothing of the gigabit ports without them: CODE_RANGE, SPEED,

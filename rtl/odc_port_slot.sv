@@ -449,9 +449,19 @@ module odc_port_slot
 
 `ifndef SYNTHESIS
   // verilator coverage_off
-  // One job at a time, raw time held until the grant
+  // One job at a time, raw time held until the grant. The antecedents of the
+  // clock before are registers, cleared in reset as disable iff ends their
+  // attempts, in place of |=>.
+  logic sva_wait_r;
+  logic sva_req_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_wait_r     <= i_rst_n && req_r && !i_seq_gnt;
+    sva_req_prev_r <= i_rst_n && req_r;
+  end
+
   a_port_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_seq_gnt |=> req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_wait_r |-> req_r);
   // The raw time, speed and code in the clock before, for the hold checks.
   // $stable as a comparison with a copy from the clock before, which each instance
   // keeps (Verilator 5.052 takes $stable in a generate loop from another instance)
@@ -465,14 +475,14 @@ module odc_port_slot
 
   a_port_raw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_r |=> raw_r === sva_raw_prev_r || !req_r);
+    sva_req_prev_r |-> raw_r === sva_raw_prev_r || !req_r);
   a_port_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_r && conv_r));
 
   // The speed and code travel with the raw time
   a_port_opnd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_r |=> {captured_gbe, code_r} === sva_opnd_prev_r || !req_r);
+    sva_req_prev_r |-> {captured_gbe, code_r} === sva_opnd_prev_r || !req_r);
 
   if (RING_EN) begin : g_ring_checks
     // Model the window of reversed captures from the port's own starts of
