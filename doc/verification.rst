@@ -581,6 +581,117 @@ of a new frame, and ``a_commit_expected`` checks that no other commit reaches
 the path. ``odc_dgram`` checks that only an early byte loses its access to a
 waiting commit (``a_drop_early``).
 
+In the units other than the SYNC generator, a property that spans clocks is
+written so that each attempt ends in its own clock. A ``|=>`` implication, a
+``##N`` delay, a ``##[1:N]`` range or a ``[* N]`` repetition starts an attempt
+in every clock and keeps it open, and ``$past`` and ``$stable`` keep a copy of
+their operand. The assertion section holds the same state in a register of the
+antecedent, a short delay line, a shift register of the open attempts of a
+range or a down-counter of a repetition, and the property compares it in one
+clock with registered copies of the operands. A register that opens an attempt
+is cleared in reset, as ``disable iff`` ends the open attempts, and a copy that
+stands for ``$past`` or ``$stable`` is not. The sequencer checks its sources
+with one property over the vector of all of them, in place of a property per
+source in a generate loop. Each rewritten property keeps its name and fails in
+exactly the clocks in which its earlier form failed, so no clock shifts.
+
+The spacing checks that tests switch off by name (``a_byte_after_sof``,
+``a_end_after_sof``, ``a_sof_after_end`` and ``a_sof0_spacing``) keep their
+``[* N]`` form, because a counter would carry a window opened while the check
+was off into the clocks after ``$asserton``.
+
+Each rewrite was checked with a fault planted on two copies of the RTL, one
+with the earlier form and one with the new one, or on two copies of the
+testbench for a property of the unit's inputs. Both copies ran the entry
+named, and the property fired in both, in the same clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit: properties
+     - New form
+     - Planted fault: entry
+   * - ``odc_seq``: ``a_budget``, ``a_budget_spaced``
+     - one property over all sources
+     - a grant waits one clock after every job: ``seq_unit_s1``
+   * - ``odc_seq``: ``a_src_hold``
+     - registered antecedent, all sources
+     - a request that drops one clock after it rises, granted or not, of
+       the port-0 frame job (``frame_random_def``) and of a LATCH slot
+       (``latch_meet_def``)
+   * - ``odc_seq``: ``a_high_after_low``
+     - copy of the clock before
+     - the first op of every job marked high: ``seq_unit_s1``
+   * - ``odc_dgram``: ``a_read_latency``, ``a_read_no_extra``
+     - delay line of the reads
+     - ``o_dg_rvalid`` one clock early: ``dgram_unit_s1``
+   * - ``odc_dgram``: ``a_time_byte``
+     - delay lines of the time reads and lanes
+     - time byte taken one bit higher: ``dgram_unit_s1``
+   * - ``odc_dgram``: ``a_tdiff_held``
+     - registered antecedent
+     - the request drops in its first clock without a grant:
+       ``dgram_unit_s1``
+   * - ``odc_dgram``: ``a_tdiff_opnd_stable``
+     - registered antecedent
+     - operand ``a`` inverted in bit 0 while the request waits:
+       ``dgram_unit_s1``
+   * - ``odc_dgram``: ``a_speed_drop``, ``a_circ_drop``
+     - registered antecedent and copy of the request
+     - SPEED or CIRC not set by a frame-end drop: ``dgram_unit_s1``
+   * - ``odc_dgram``: ``a_speed_only_drop``, ``a_circ_only_drop``
+     - registered antecedent and cause
+     - SPEED or CIRC also set by a stale drop: ``dgram_unit_s1``
+   * - ``odc_dgram_path``: ``a_delay_commit``, ``a_offset_commit``,
+       ``a_ring_commit``
+     - shift register of the open attempts
+     - the commit never placed on the path: ``dgram_unit_s1``
+   * - ``odc_regs``: ``a_apb_setup_to_access``, ``a_apb_hold_select``,
+       ``a_apb_hold_addr``, ``a_apb_hold_dir``, ``a_apb_hold_wdata``,
+       ``a_apb_hold_strb``
+     - registered antecedent and copies of the inputs
+     - in the testbench's APB master, in the access phase: PENABLE left low,
+       PSEL dropped (``host_id_def``), PADDR, PWRITE and PWDATA changed
+       (``host_map_def``), PSTRB changed (``host_strobes_def``)
+   * - ``odc_regs``: ``a_path_dg_next``, ``a_path_dg_addr``,
+       ``a_path_host_waits``
+     - registered antecedent
+     - a datagram write marked as a host access, a datagram address with bit
+       2 inverted on the path (``host_dg_commit_def``), a waiting host access
+       issued while a datagram access runs (``host_dg_waits_def``)
+   * - ``odc_servo``: ``a_move_held``, ``a_difference_held``,
+       ``a_trim_only_on_commit``
+     - copies of the clock before, registered antecedent
+     - the monitor's move bit inverted in the valid clock
+       (``servo_monitor_unit``), the datagram engine's difference inverted in
+       bit 0 in its valid clock (``servo_sign_def``), the trim also loaded one
+       clock after a commit (``servo_unit_s1``)
+   * - ``odc_monitor``: ``a_difference_held``, ``a_move_spacing``,
+       ``a_drop_while_busy``
+     - down-counters, registered antecedent
+     - the datagram engine's difference inverted in its valid clock
+       (``servo_sign_def``), a free-run move due in every clock, a difference
+       in a busy clock not dropped (``servo_monitor_unit``)
+   * - ``odc_timebase``: ``a_step_only_on_request``, ``a_request_lands``
+     - two-clock delay lines
+     - ``o_step`` one clock early: ``timebase_unit_s1``
+   * - ``odc_port_latch``: ``a_frame_req_held``, ``a_frame_opnd_stable``,
+       ``a_frame_one_job``, ``a_meas_t0_held``
+     - registered antecedents
+     - the frame request dropped without a grant, the frame time loaded while
+       the request waits, the request kept after its grant, t0 loaded outside
+       a commit: ``port_latch_unit_s1``
+   * - ``odc_port_slot``: ``a_port_req_held``, ``a_port_raw_stable``,
+       ``a_port_opnd_stable``
+     - registered antecedents
+     - the request dropped without a grant, the raw time and code loaded while
+       the request waits: ``port_latch_unit_s1``
+   * - ``odc_latch``: ``a_req_held``, ``a_opnd_stable``, ``a_quiet_in_reset``
+     - registered antecedents
+     - the request dropped without a grant, the raw time loaded while the
+       request waits (``latch_meet_def``), ``o_irq_latch0`` raised in reset
+       (``latch_reset_def``)
+
 Proofs
 ------
 
