@@ -598,7 +598,10 @@ exactly the clocks in which its earlier form failed, so no clock shifts.
 The spacing checks that tests switch off by name (``a_byte_after_sof``,
 ``a_end_after_sof``, ``a_sof_after_end`` and ``a_sof0_spacing``) keep their
 ``[* N]`` form, because a counter would carry a window opened while the check
-was off into the clocks after ``$asserton``.
+was off into the clocks after ``$asserton``. ``a_quiet_in_reset`` of the LATCH
+unit keeps ``|=>`` and no ``disable iff``, because a register of the reset
+starts from a random state in the entries that start the design from one, and
+would open an attempt in the first clock.
 
 Each rewrite was checked with a fault planted on two copies of the RTL, one
 with the earlier form and one with the new one, or on two copies of the
@@ -686,11 +689,10 @@ named, and the property fired in both, in the same clocks.
      - registered antecedents
      - the request dropped without a grant, the raw time and code loaded while
        the request waits: ``port_latch_unit_s1``
-   * - ``odc_latch``: ``a_req_held``, ``a_opnd_stable``, ``a_quiet_in_reset``
+   * - ``odc_latch``: ``a_req_held``, ``a_opnd_stable``
      - registered antecedents
      - the request dropped without a grant, the raw time loaded while the
-       request waits (``latch_meet_def``), ``o_irq_latch0`` raised in reset
-       (``latch_reset_def``)
+       request waits: ``latch_meet_def``
 
 Proofs
 ------

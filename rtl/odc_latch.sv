@@ -327,16 +327,9 @@ module odc_latch
   a_gnt_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_seq_gnt & ~requested) == '0);
 
-  // Nothing leaves the unit in reset. The reset of the clock before is a
-  // register in place of |=>.
-  logic sva_reset_r;
-
-  always_ff @(posedge i_clk) begin
-    sva_reset_r <= !i_rst_n;
-  end
-
+  // Nothing leaves the unit in reset
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) sva_reset_r |-> o_seq_req == '0 && !o_irq_latch0 &&
+  assert property (@(posedge i_clk) !i_rst_n |=> o_seq_req == '0 && !o_irq_latch0 &&
     !o_irq_latch1 && !o_irq_latch_overrun);
 
   // An overrun event comes with its OVERRUN bit
