@@ -608,6 +608,25 @@ with the earlier form and one with the new one, or on two copies of the
 testbench for a property of the unit's inputs. Both copies ran the entry
 named, and the property fired in both, in the same clocks.
 
+The simulator's time was measured in pairs of runs, one before and one after
+the rewrites, side by side on two shared cores with a warm cache. On the line
+testbench (``+TEST=line_smoke +CYCLES=40``, 1.5 ms of simulated time) the runs
+took 13.1 s and 13.9 s of user time with these forms, against 30.1 s and
+34.4 s before and 4.9 s and 5.3 s without assertions. ``line_lock_gbe`` took
+103 s and 88 s, against 150 s and 96 s before. The main thread alone took
+12.4 s and 13.1 s against 17.9 s and 18.1 s in the short runs, and 99 s and
+83 s against 121 s and 94 s in ``line_lock_gbe``.
+
+The rest of each difference is the simulator's second thread. It was busy
+through every short run before the rewrites (11 s to 16 s) and in one of the
+two ``line_lock_gbe`` runs (25 s), and it stayed below 2 s in every run after
+them. In the short runs of the earlier design it was also nearly idle with the
+assertion section of any one of ``odc_seq``, ``odc_dgram``, ``odc_monitor``,
+``odc_regs``, ``odc_port_latch``, ``odc_port_slot`` or ``odc_sync_chan``
+removed, and busy with that of any other unit removed. Its work therefore does
+not add up unit by unit, and a new multi-clock property can cost more than its
+own share.
+
 .. list-table::
    :header-rows: 1
 
