@@ -136,6 +136,7 @@ module odc_sync
   logic                       disable1;
   logic                       apply_update;
   logic                       refuse_update;
+  logic                       start0;
   logic                       stop0;
   logic                       start1;
   logic                       stop1;
@@ -305,7 +306,8 @@ module odc_sync
     end
   end
 
-  assign start1 = SYNC1_EN & activate & check_ok & ctrl_act1;
+  assign start0 = activate & check_ok;
+  assign start1 = SYNC1_EN & start0 & ctrl_act1;
   assign stop0 = deactivate | (late1 & first1_r);
   assign stop1 = deactivate | disable1 | late1 |
                  (sync1_on_r & ~run0 & ~base_valid_r & idle1 & ~activate);
@@ -408,11 +410,12 @@ module odc_sync
       .i_rst_n          (i_rst_n),
       .i_time           (i_time),
       .i_step           (i_step),
-      .i_load           (activate & check_ok),
+      .i_load           (start0),
       .i_load_target    (start_r),
       .i_load_adv       (1'b0),
       .i_stop           (stop0),
       .i_stop_keep_check(1'b0),
+      .i_discard        (start0),
       .i_auto_adv       (act_mode_r != MODE_SINGLE),
       .i_single         (act_mode_r == MODE_SINGLE),
       .i_ack_mode       (act_mode_r == MODE_ACK),
@@ -452,6 +455,7 @@ module odc_sync
         .i_load_adv       (1'b1),
         .i_stop           (stop1),
         .i_stop_keep_check(late0 & ~stop1),
+        .i_discard        (start0),
         .i_auto_adv       (1'b0),
         .i_single         (act_mode_r == MODE_SINGLE),
         .i_ack_mode       (act_mode_r == MODE_ACK),

@@ -17,6 +17,7 @@ module odc_sync_chan
     input  logic                    i_load_adv,
     input  logic                    i_stop,
     input  logic                    i_stop_keep_check,
+    input  logic                    i_discard,
     input  logic                    i_auto_adv,
     input  logic                    i_single,
     input  logic                    i_ack_mode,
@@ -155,10 +156,11 @@ module odc_sync_chan
   logic  [CODE_W-1:0] fine_r;
   logic               rise_irq_r;
 
-  // Decode results of this channel's job. Later checks of a passed target keep its fall.
+  // Decode results of this channel's job. Later checks of a passed target keep
+  // its fall. A result in the clock of an activation belongs to an earlier job.
   assign res_mine      = i_res.valid & (i_res.job == JOB);
-  assign res_sel0      = res_mine & (i_res.sel == SEL_SYNC_TARGET) & ~discard_r;
-  assign res_sel1      = res_mine & (i_res.sel == SEL_SYNC_END) & ~discard_r & fresh_r;
+  assign res_sel0      = res_mine & (i_res.sel == SEL_SYNC_TARGET) & ~discard_r & ~i_discard;
+  assign res_sel1      = res_mine & (i_res.sel == SEL_SYNC_END) & ~discard_r & ~i_discard & fresh_r;
   assign res_last      = res_mine & i_res.last;
   assign res_win       = {i_res.value[TS_FRAC_W+SYNC_WINDOW_NS_W-1:0], WIN_PAD_W'(0)};
   assign res_pos       = i_res.value[POS_W-1:0];
@@ -172,7 +174,7 @@ module odc_sync_chan
   assign arm_pos       = (arm_fall ? fall_pos_r : {target_r[0], TS_FRAC_W'(0)}) - POS_OFS;
 
   // A step in the clock of the result makes its check stale as well
-  assign check_ok      = res_last & ~discard_r & ~stale_r & ~i_step;
+  assign check_ok      = res_last & ~discard_r & ~stale_r & ~i_step & ~i_discard;
   assign late          = check_ok & i_res.flag[0];
 
   // Compare the window of the time with the armed value. The carry rounds
@@ -358,14 +360,20 @@ module odc_sync_chan
       end
     end
 
-    // Load a new target and check it, after a reported check is dropped
-    if (i_load) begin
-      if (report_r) begin
-        req_nxt = req_r & ~i_gnt;
-        if ((req_r || busy_r) && !res_last) begin
-          discard_nxt = 1'b1;
-        end
+    // Drop every job of the earlier activation, a reported check included
+    if (i_discard) begin
+      need_nxt       = 1'b0;
+      stale_nxt      = 1'b0;
+      step_check_nxt = 1'b0;
+      report_nxt     = 1'b0;
+      req_nxt        = req_r & ~i_gnt;
+      if ((req_r || busy_r) && !res_last) begin
+        discard_nxt = 1'b1;
       end
+    end
+
+    // Load a new target and check it
+    if (i_load) begin
       step_check_nxt = 1'b0;
       report_nxt     = 1'b0;
       run_nxt        = 1'b1;
@@ -705,6 +713,57 @@ module odc_sync_chan
       a_whole_ns_targets : assert (i_res.value[TS_FRAC_W-1:0] == '0);
     end
   end
+
+  // A job issued before an activation never acts in or after its clock. The
+  // model follows jobs by handshake alone: a job is issued from its request to
+  // its last result, and an activation that finds one issued makes it old.
+  logic sva_granted_r;
+  logic sva_old_r;
+  logic sva_issued;
+  logic sva_old_result;
+
+  assign sva_issued     = o_req | sva_granted_r;
+  assign sva_old_result = res_mine & (sva_old_r | i_discard);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_granted_r <= 1'b0;
+      sva_old_r     <= 1'b0;
+    end else if (res_last) begin
+      sva_granted_r <= 1'b0;
+      sva_old_r     <= 1'b0;
+    end else begin
+      if (o_req && i_gnt) begin
+        sva_granted_r <= 1'b1;
+      end
+      if (i_discard && sva_issued) begin
+        sva_old_r <= 1'b1;
+      end
+    end
+  end
+
+  a_old_result_ignored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_old_result |-> !o_late && !o_new_target && !check_ok);
+
+  a_old_result_keeps_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_old_result && !i_load |=> o_target == $past(
+      o_target
+  ));
+
+  a_old_result_keeps_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_old_result |=> (fall_win_r === $past(
+      fall_win_r
+  )) && (fall_pos_r === $past(
+      fall_pos_r
+  )));
+
+  a_new_request_after_old_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_old_r && !res_last |=> !(o_req && !$past(
+      o_req
+  )));
 
   // One rise per cycle, in units of 2^-32 ns
   localparam int SVA_FULL_W = NS_W + FRAC_W;
