@@ -153,6 +153,20 @@ The first targets are checked like every other (see `Targets and the window`_).
 If the start, or with SYNC1 the start plus the shift, is late, the activation
 is refused: START_LATE is set and both outputs stop.
 
+An activation that passes the configuration check in clock a ends every job
+that either output requested before it. A result of such a job never acts in
+clock a or later: it sets no status bit, raises no interrupt, arms no compare
+and changes no target, ``SYNC0_NEXT`` and ``SYNC1_NEXT`` included. The rule
+holds for every job: the first check, a check after a step, the check of a
+waiting target and the next target with its pulse end. It covers the SYNC1
+check that a step requested and that goes on after a late SYNC0 target
+(subsection Steps), and the jobs of a single-shot SYNC1 that still runs after
+SYNC0 has stopped, whether the activating write sets ACT1 or clears it. The
+jobs of the new activation run as they would without the earlier job, except
+that each output requests its first check only when its earlier job has
+delivered its last result, at most 42 clocks after clock a. A job whose last
+result comes in clock a is over by clock a + 1 and delays nothing.
+
 Modes
 ~~~~~
 
@@ -278,8 +292,8 @@ edge), E = T + width (falling edge) and R = T - d.
      - 0
 
 At activation both outputs raise their first request in the same clock when
-neither has an earlier job in flight, so they take the same d and SYNC1 is late
-only when SYNC0 is. A later SYNC1 request can follow its SYNC0 target by up to
+neither has an earlier job in flight after the activating clock, so they take
+the same d and SYNC1 is late only when SYNC0 is. A later SYNC1 request can follow its SYNC0 target by up to
 one sequencer budget, and the SYNC1 refusal rule below leaves room for that.
 
 The clock in which d is taken does not show at the ports. For the activation
@@ -428,7 +442,8 @@ Each of the two checks sets the bit of its own output when its target is late,
 whichever of them ends first. A late SYNC0 target stops SYNC1 too, but the
 SYNC1 check that the step requested still ends and sets LATE1 if the SYNC1
 target is late. A step that passes both pending targets therefore sets LATE0
-and LATE1.
+and LATE1, unless an activation comes before the last result of the SYNC1
+check or in its clock, which then ignores it (subsection Activation).
 
 Refused configurations
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -478,10 +493,12 @@ Requests that meet
      - The result is stale and the check is repeated.
    * - Step in the clock of a deactivation
      - The output stops.
-   * - Activation while a job of the previous activation is in flight
+   * - Activation while a job of the previous activation is in flight, or in
+       the clock of its last result
      - The configuration is copied at once. The first check is requested when
-       the earlier job has finished, within 42 clocks, and the earlier
-       result is ignored.
+       the earlier job has finished, within 42 clocks. Every result of the
+       earlier job in the clock of the activation or later is ignored
+       (subsection Activation).
    * - Deactivation in the clock in which a check would be requested
      - No request is raised. A request that is already raised is granted and
        its result ignored.
