@@ -1736,6 +1736,234 @@ module tb_sync;
     end_test("load_while_reported", e);
   endtask
 
+  // An activation in the clock of the last result of an earlier SYNC1 check
+  // (specification, SYNC generator, subsection Activation). A result of a job
+  // issued before an activation never acts in or after its clock, so the late
+  // old target sets neither LATE1 nor START_LATE, and the new activation runs
+  // as without that job. The old job is the check that a step past both
+  // targets requested and that goes on after LATE0 stops the outputs, or the
+  // check that a step requested for a single-shot SYNC1 still running after
+  // SYNC0 stopped. The last case lands the activation before the three
+  // results of that check, and one more clears ACT1, which stops SYNC1.
+  typedef enum int {
+    OLD_REPORTED,
+    OLD_LEFTOVER,
+    OLD_LEFTOVER_EARLY,
+    OLD_LEFTOVER_NO_ACT1
+  } old_job_e;
+
+  // Set up the old SYNC1 check and return the clock of its grant. Its
+  // results are held by the stand-in.
+  task automatic hold_old_sync1_check(old_job_e kind, output longint g_step);
+    longint start1_ns;
+    longint c_step;
+    longint deadline;
+
+    if (kind == OLD_REPORTED) begin
+      // Both outputs run, then a step past both pending targets
+      start1_ns = now_ns() + 6000;
+      configure(start1_ns, 15_000, 2000, 4000, 1);
+      activate(MODE_CYCLIC, 1, start1_ns, 15_000, 2000, 4000, 1);
+      wait_ns(start1_ns - now_ns() - 5000);
+      check(status_now() [1:0] == 2'b11 && !job_busy[0] && !job_busy[1],
+            "both outputs run with their first checks done");
+    end else begin
+      // A single shot whose SYNC1 target lies well after the SYNC0 pulse
+      start1_ns = now_ns() + 6000;
+      configure(start1_ns, 0, 1000, 20_000, 1);
+      activate(MODE_SINGLE, 1, start1_ns, 0, 1000, 20_000, 1);
+      wait_ns(start1_ns + 2000 - now_ns());
+      check(status_now() [1:0] == 2'b10 && ref0.rises == 1 && ref0.falls == 1 && !job_busy[1],
+            $sformatf("SYNC0 stopped after its pulse, SYNC1 waits (%h)", status_now()));
+    end
+
+    // Hold the SYNC1 results and step past the pending targets
+    hold1_until = cycle + 1000;
+    c_step = cycle;
+    step_time((kind == OLD_REPORTED) ? 12_000 : 30_000);
+    deadline = cycle + 30;
+    while ((((kind == OLD_REPORTED) && status_now() [0]) || (gnt_clock[1] <= c_step)) &&
+           cycle < deadline)
+      @(negedge clk);
+    wait_cycles(4);
+    @(negedge clk);
+    g_step = gnt_clock[1];
+    check(g_step > c_step && last_after(1, g_step) < 0,
+          "SYNC1 check of the step granted and not ended");
+    if (kind == OLD_REPORTED) begin
+      check(status_now() [10] == 1'b1 && status_now() [1:0] == 2'b00, $sformatf(
+            "LATE0 after the step stopped both outputs (%h)", status_now()));
+    end else begin
+      check(status_now() [1:0] == 2'b10 && status_now() [13:8] == 0, $sformatf(
+            "SYNC1 still runs with no error while its check is held (%h)", status_now()));
+    end
+  endtask
+
+  task automatic t_activate_at_old_result();
+    int e;
+    longint start2_ns;
+    longint cyc;
+    longint width;
+    longint shift;
+    longint g_step;
+    longint a2;
+    longint release_at;
+    longint deadline;
+    longint old_last;
+    int before_last;
+    int i_old;
+    int i_new;
+    int irq_err_at;
+    bit with1;
+    t96_t t_on;
+    logic [31:0] data;
+    logic [31:0] data_hi;
+    logic hit;
+
+    begin_test("activate_at_old_result", e);
+    for (int k = 0; k < 4; k++) begin
+      old_job_e kind;
+      string label;
+      kind  = old_job_e'(k);
+      label = kind.name();
+      $display("[%0d] %s", cycle, label);
+      clear_status();
+
+      // Wait until the stand-in is idle, then steer it
+      deadline = cycle + 200;
+      while ((job_busy[0] || job_busy[1] || seq_req != 0) && cycle < deadline) @(negedge clk);
+      check(!job_busy[0] && !job_busy[1], "stand-in idle before the test");
+      steer_on     = 1'b1;
+      quick_job[0] = 1'b1;
+      quick_job[1] = 1'b1;
+      hold1_until  = 0;
+
+      hold_old_sync1_check(kind, g_step);
+      irq_err_at  = irq_err_count;
+
+      // Configuration of the new activation
+      cyc         = 15_000;
+      width       = 2000;
+      shift       = 4000;
+      with1       = (kind != OLD_LEFTOVER_NO_ACT1);
+      before_last = (kind == OLD_LEFTOVER_EARLY) ? 3 : 0;
+      start2_ns   = now_ns() + 6000;
+      configure(start2_ns, cyc, width, shift, 1);
+
+      // Release the held results, which then come one a clock, and land the
+      // activating write on the register path in the clock of the last one,
+      // or before the first
+      release_at  = cycle + 10;
+      hold1_until = release_at;
+      while (cycle < release_at + 2 - before_last) @(negedge clk);
+      ref0.clear();
+      ref1.clear();
+      ref0.follower = ref1;
+      ref0.shift_ns = shift;
+      ref0.div      = 1;
+      ref1.mode     = MODE_CYCLIC;
+      ref1.width_ns = width;
+      ref1.active   = with1;
+      write_on_path(REG_SYNC_CTRL, {28'h0, 2'(MODE_CYCLIC), with1, 1'b1}, a2, t_on);
+      ref0.start(start2_ns, MODE_CYCLIC, cyc, width);
+      if (with1) begin
+        reg_read(REG_SYNC1_NEXT_LO, data, hit);
+        check(data == 32'(start2_ns), $sformatf(
+              "%s: SYNC1_NEXT reads the new start after the activation (%0d against %0d)",
+              label,
+              data,
+              32'(start2_ns)
+              ));
+      end
+
+      // The old check ended, late, in the planned clock
+      deadline = a2 + 60;
+      i_old = -1;
+      while (i_old < 0 && cycle < deadline) begin
+        @(negedge clk);
+        i_old = last_after(1, g_step);
+      end
+      check(i_old >= 0, $sformatf("%s: held SYNC1 check ended", label));
+      if (i_old < 0) break;
+      old_last = last_clock[i_old];
+      check(old_last == a2 + before_last && last_flag[i_old][0] == 1'b1, $sformatf(
+            "%s: old check ended late in clock %0d, activation in clock %0d", label, old_last, a2));
+
+      // The first checks of the new activation. Without a job in flight after
+      // the activating clock both request in clock a + 2, otherwise SYNC1
+      // requests after the old job has ended, within 42 clocks.
+      deadline = a2 + 60;
+      while ((req_clock[0] < a2 || (with1 && req_clock[1] <= old_last)) && cycle < deadline)
+      @(negedge clk);
+      check(req_clock[0] == a2 + 2, $sformatf(
+            "%s: SYNC0 check requested in clock %0d", label, req_clock[0]));
+      if (with1 && before_last == 0) begin
+        check(req_clock[1] == a2 + 2, $sformatf(
+              "%s: SYNC1 check requested with SYNC0, in clock %0d", label, req_clock[1]));
+      end else if (with1) begin
+        check(req_clock[1] > old_last && req_clock[1] <= a2 + 42, $sformatf(
+              "%s: SYNC1 check requested in clock %0d, after the old job ended in clock %0d",
+              label,
+              req_clock[1],
+              old_last
+              ));
+      end
+      if (with1) begin
+        i_new = -1;
+        while (i_new < 0 && cycle < deadline) begin
+          @(negedge clk);
+          i_new = last_after(1, old_last + 1);
+        end
+        check(i_new >= 0 && last_flag[i_new][0] == 1'b0, $sformatf(
+              "%s: new SYNC1 check passes", label));
+      end
+
+      // Outcome: no status or interrupt from the old result
+      wait_cycles(4);
+      @(negedge clk);
+      check(status_now() [11] == 1'b0 && status_now() [9:8] == 2'b00, $sformatf(
+            "%s: LATE1, CFG_ERR and START_LATE clear (%h)", label, status_now()));
+      check(status_now() [10] == (kind == OLD_REPORTED), $sformatf(
+            "%s: LATE0 only from the step past both targets (%h)", label, status_now()));
+      check(status_now() [1:0] == {with1, 1'b1}, $sformatf(
+            "%s: outputs of the new activation run (%h)", label, status_now()));
+      check(irq_err_count == irq_err_at, $sformatf(
+            "%s: no error interrupt after the step (%0d)", label, irq_err_count - irq_err_at));
+      reg_read(REG_SYNC0_NEXT_LO, data, hit);
+      reg_read(REG_SYNC0_NEXT_HI, data_hi, hit);
+      check(
+          {data_hi, data} == 64'(start2_ns), $sformatf(
+          "%s: SYNC0_NEXT shows the new start (%0d against %0d)", label, {data_hi, data}, start2_ns
+          ));
+      if (with1) begin
+        reg_read(REG_SYNC1_NEXT_LO, data, hit);
+        reg_read(REG_SYNC1_NEXT_HI, data_hi, hit);
+        check({data_hi, data} == 64'(start2_ns + shift), $sformatf(
+              "%s: SYNC1_NEXT shows the new SYNC1 target (%0d against %0d)",
+              label,
+              {
+                data_hi, data
+              },
+              start2_ns + shift
+              ));
+      end
+
+      // Pulses of the new activation, checked edge by edge against the reference
+      wait_ns(start2_ns + cyc + shift + width + 1000 - now_ns());
+      check(ref0.rises >= 2 && ref1.rises == (with1 ? ref0.rises : 0), $sformatf(
+            "%s: pulses of the new activation (%0d SYNC0, %0d SYNC1)", label, ref0.rises, ref1.rises
+            ));
+      reg_write(REG_SYNC_CTRL, 32'h0);
+      wait_cycles(60);
+      steer_on     = 1'b0;
+      quick_job[0] = 1'b0;
+      quick_job[1] = 1'b0;
+    end
+    steer_on = 1'b0;
+    clear_status();
+    end_test("activate_at_old_result", e);
+  endtask
+
   // Signed distance of a time from a whole-ns target, in 2^-8 ns
   function automatic longint units_from(t96_t at, longint target_ns);
     t96_t target;
@@ -1862,6 +2090,7 @@ module tb_sync;
       if (only_test == "late_first_sync1" && SYNC1_EN) t_late_first_sync1();
       else if (only_test == "last_grid_point" && FINE_EN) t_last_grid_point();
       else if (only_test == "load_while_reported" && SYNC1_EN) t_load_while_reported();
+      else if (only_test == "activate_at_old_result" && SYNC1_EN) t_activate_at_old_result();
       else if (only_test == "sync1_width_at_base" && SYNC1_EN) t_sync1_width_at_base();
       else begin
         failed++;
