@@ -17,6 +17,7 @@ module fv_sync_chan
     input logic signed [      22:0] i_trim,
     input logic                     i_load,
     input logic        [  NS_W-1:0] i_load_target,
+    input logic                     i_activate,
     input logic                     i_stop,
     input logic                     i_stop_keep,
     input logic                     i_ack,
@@ -36,6 +37,11 @@ module fv_sync_chan
   // With SYNC1_USE the channel is driven as SYNC1 is: each load is a base that
   // the job advances by the shift, and the next base can load while the
   // channel runs, once its target has fired.
+
+  // An activation can come in any clock, so also in the clock of any result.
+  // It loads the channel, or stops it, or meets it stopped. It loads a running
+  // channel only while no pulse is in progress or rising, as when a
+  // single-shot SYNC1 runs on after SYNC0 has stopped.
 
   // Times in units of 2^-32 ns
   localparam int FULL_W = NS_W + FRAC_W;
@@ -167,6 +173,7 @@ module fv_sync_chan
       .i_load_adv       (SYNC1_USE),
       .i_stop           (i_stop),
       .i_stop_keep_check(i_stop_keep),
+      .i_discard        (i_activate),
       .i_auto_adv       (!SYNC1_USE && (mode_r != MODE_SINGLE)),
       .i_single         (mode_r == MODE_SINGLE),
       .i_ack_mode       (mode_r == MODE_ACK),
@@ -293,8 +300,14 @@ module fv_sync_chan
     assume (i_mode != 2'd3);
     assume ((i_trim >= -23'(TRIM_CLAMP_MAX)) && (i_trim <= 23'(TRIM_CLAMP_MAX)));
     if (i_load) assume (!i_stop && !i_stop_keep);
-    if (i_load && running) begin
-      assume (SYNC1_USE && free && !step_r && (mode_r != MODE_SINGLE) && (i_mode == mode_r));
+    if (i_activate) assume (!i_stop_keep);
+    if (i_activate && running) assume (i_load || i_stop);
+    if (i_load && (!running || !SYNC1_USE)) assume (i_activate);
+    if (i_load && running && i_activate) begin
+      assume (!u_dut.high_r && !u_dut.fall_armed_r && !sync && !u_dut.rise_hit);
+    end
+    if (i_load && running && !i_activate) begin
+      assume (free && !step_r && (mode_r != MODE_SINGLE) && (i_mode == mode_r));
 
       // The refused configurations keep the next SYNC1 target a guard
       // interval past the fall of the pulse in progress
@@ -353,11 +366,40 @@ module fv_sync_chan
         if (granted_fresh_r && !step_r) check_wait_r <= 1'b0;
       end
       if (step_r || i_load) check_wait_r <= 1'b1;
-      if (step_r || i_load || i_stop || i_stop_keep) begin
+      if (step_r || i_load || i_stop || i_stop_keep || i_activate) begin
         raised_fresh_r  <= 1'b0;
         granted_fresh_r <= 1'b0;
       end
     end
+  end
+
+  // Follow the jobs by handshake alone: a job is requested from its request
+  // to its last result, and an activation that finds one requested makes it old
+  logic            old_job_r;
+  logic            old_open_r;
+  logic            old_result;
+  logic            old_result_r;
+  logic            req_prev_r;
+  logic            load_r;
+  logic [NS_W-1:0] target_prev_r;
+  logic [    31:0] fall_win_prev_r;
+  logic [     8:0] fall_pos_prev_r;
+
+  assign old_result = res.valid & (old_job_r | i_activate);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (res.valid && res.last)) begin
+      old_job_r <= 1'b0;
+    end else if (i_activate && (req || job_busy_r)) begin
+      old_job_r <= 1'b1;
+    end
+    old_open_r      <= i_rst_n & old_job_r & ~(res.valid & res.last);
+    old_result_r    <= i_rst_n & old_result;
+    req_prev_r      <= req;
+    load_r          <= i_load;
+    target_prev_r   <= target;
+    fall_win_prev_r <= u_dut.fall_win_r;
+    fall_pos_prev_r <= u_dut.fall_pos_r;
   end
 
   // Distances of the modelled target and of the armed fall
@@ -443,6 +485,14 @@ module fv_sync_chan
 
       // Codes only with fine placement
       if (!FINE_EN) assert (fine == 4'h0);
+
+      // A result of a job requested before an activation never acts
+      if (old_result) assert (!late && !new_target && !u_dut.check_ok);
+      if (old_result_r && !load_r) assert (target == target_prev_r);
+      if (old_result_r) begin
+        assert ((u_dut.fall_win_r == fall_win_prev_r) && (u_dut.fall_pos_r == fall_pos_prev_r));
+      end
+      if (old_open_r) assert (!req || req_prev_r);
     end
   end
 
@@ -521,6 +571,7 @@ module fv_sync_chan
       end
       if (!SYNC1_USE && (mode_r == MODE_ACK)) assert (33'(cycle_r) >= 33'(MIN_WIDTH_NS + GUARD_NS));
       if (u_dut.stale_r || u_dut.discard_r) assert (u_dut.req_r || u_dut.busy_r);
+      if (old_job_r) assert (u_dut.discard_r);
       if (raised_fresh_r) assert (u_dut.req_r && !u_dut.stale_r && !u_dut.discard_r);
       if (check_wait_r && running && u_dut.req_r && !u_dut.stale_r && !u_dut.discard_r) begin
         assert (raised_fresh_r);
@@ -681,6 +732,8 @@ module fv_sync_chan
         cover (rise_seen);
         cover (step_r && sync_prev_r);
         cover (edge_hit && seen_step_r);
+        cover (i_load && running && res.valid && res.last && res.flag[0]);
+        cover (i_activate && u_dut.report_r && res.valid && res.last && res.flag[0]);
       end
     end
   end

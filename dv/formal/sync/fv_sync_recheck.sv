@@ -95,6 +95,7 @@ module fv_sync_recheck
       .i_load_adv   (i_load_adv),
       .i_stop       (i_stop),
       .i_stop_keep_check(i_stop_keep),
+      .i_discard    (i_load),
       .i_auto_adv   (mode_r != 2'd1),
       .i_single     (mode_r == 2'd1),
       .i_ack_mode   (mode_r == 2'd2),
