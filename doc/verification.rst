@@ -310,7 +310,19 @@ and in the clock of a start of frame, and writes of ``FWDk``, ``RFWDk`` and
 registers. The SYNC generator's test ``sync1_width_at_base``
 (``sync_unit_sync1_width_at_base``, with and without fine codes) expects a
 SYNC1 pulse whose target is checked again after a width update to keep the
-width in force when SYNC1 took its base. Several
+width in force when SYNC1 took its base. Its test ``activate_at_old_result``
+(``sync_unit_activate_at_old_result``, with and without fine codes) holds the
+late SYNC1 check that a step requested and lands the activating write on the
+register path in the clock of that check's last result. The check is the one
+that goes on after LATE0 has stopped both outputs, or the one of a
+single-shot SYNC1 that runs on after SYNC0 has stopped, and in two more runs
+of the latter the write comes three clocks before the last result or clears
+ACT1. Each run expects LATE1 and START_LATE to stay clear, no error
+interrupt, the first checks requested in the second clock after the
+activating write's register-path clock or after the old job,
+both ``NEXT`` registers and every edge of the new activation. On the RTL
+from before the fix every run fails, and the early one refuses the new
+activation with START_LATE. Several
 tests start the design from a random state. Every test list entry is in
 ``dv/tests.list``, and an entry marked ``known`` is a listed known issue that
 does not fail the run.
@@ -395,6 +407,17 @@ compares the bits that the job reads in every clock up to the grant, and d up
 to the job's last result. A job whose output a ``SYNC_CTRL`` write loads or
 stops in that time is not compared, because its result is ignored. Every
 ``sync_unit_*`` entry fails on that fault.
+
+The rule that an activation ends every job requested before it
+(specification, section SYNC generator, subsection Activation) is checked at
+the end of ``odc_sync_chan`` against a model that follows each job from its
+request to its last result by the handshake alone. Two faults planted on
+copies of the file fire it in ``sync_unit_activate_at_old_result``. A check
+that still passes a result in the clock of an activation fires
+``a_old_result_ignored`` in three of the four runs, and an activation that
+leaves a job in flight undiscarded fires ``a_old_result_ignored`` and
+``a_old_result_keeps_target`` in the run that activates before the old
+results.
 
 An assertion whose consequent follows from its antecedent, or from the unit's
 own assignment of the signal it checks, cannot fail. The ones below were such
@@ -642,11 +665,14 @@ exhaustive check of the SYNC placement rule.
        in the clock of a step, no stale compare after a step, at most one
        output rise for each arming of the rise compare, a rise compare only
        while armed, the exact rise clock without fine codes and the hit
-       position with them
+       position with them, and no result of a job requested before an
+       activation acting in or after its clock
      - Unbounded (k-induction at 6), full size
    * - SYNC ``reach``
-     - A rise, a step during a pulse and a rise after a step are reachable
-       with fine codes, with a 16 ns guard and grants in the request clock
+     - A rise, a step during a pulse, a rise after a step, an activation of
+       a running channel in the clock of a late last result and one in the
+       clock of the late last result of a reported check are reachable with
+       fine codes, with a 16 ns guard and grants in the request clock
      - Cover, 20
    * - SYNC ``reach_cycle``
      - A whole cycle is reachable without fine codes: a second rise one cycle
@@ -759,8 +785,20 @@ The induction closes because the harness also asserts the invariants that
 strengthen it: the job bookkeeping of the channel against the stand-in, the
 operands of a live job, the compare values of the armed rise and fall, the
 lead of every checked target that is not yet armed, and the state of the
-output pipeline. The mode can change at each load, loads come only while the
-channel is stopped, and they do not advance the target.
+output pipeline. The mode can change at each load, and loads do not advance
+the target.
+
+An activation can come in any clock, and so in the clock of any result of
+any job. It loads the channel, stops it, or meets it stopped. It loads a
+running channel only while no pulse is high, falling or rising, as when a
+single-shot SYNC1 runs on after SYNC0 has stopped. A model in the
+harness follows each job from its request to its last result by the
+handshake alone, and marks it old when an activation finds it requested. No
+result of an old job, and no result in the clock of an activation, reports a
+late target, shows a new target or passes its check, and none changes the
+target or the compare values of the fall in the next clock. No request rises
+while an old job is in flight. The harness also asserts that the channel
+marks an old job as discarded, which closes the induction.
 
 ``sync1_coarse`` and ``sync1_fine`` drive the channel as SYNC1 is driven. A
 load is a base, and the job advances it by the shift. After a target has
@@ -786,8 +824,10 @@ first and the last, a bounded run from reset with the short guard of the
 covers and without the strengthening invariants also gives a trace, at clock 9
 and at clock 12. A channel that takes the fall from every check of a target
 fails ``sync1_coarse`` in its induction step, on the compare value of the
-fall, and gives no trace from reset within the depth of 6. These runs are not
-part of ``make formal``.
+fall, and gives no trace from reset within the depth of 6. A channel that
+still passes a check result in the clock of an activation fails ``coarse``
+and ``sync1_coarse`` in their induction steps, on the rule of old results.
+These runs are not part of ``make formal``.
 
 Every property of the SYNC channel proofs but one, which the compare's own
 logic makes true, is also a concurrent assertion at the end of
@@ -829,6 +869,10 @@ logic makes true, is also a concurrent assertion at the end of
      - ``a_rise_hit_one_tick_ahead``
    * - An armed target inside the compare window
      - ``a_armed_inside_window``
+   * - No result of a job requested before an activation acts in or after
+       its clock, and no request rises while such a job is in flight
+     - ``a_old_result_ignored``, ``a_old_result_keeps_target``,
+       ``a_old_result_keeps_fall``, ``a_new_request_after_old_job``
 
 Coverage
 --------
@@ -1034,7 +1078,10 @@ functions that fill the sequencer's 100 Mb/s and gigabit tables during
 elaboration, which never run in simulation, and they are excluded. The
 assertion sections of the units, with their helper registers, are not counted
 (``coverage_off``). Every line is hit. One branch stays unhit, in the SYNC
-channel: a load in the clock of the last result of a reported check.
+channel: a load in the clock of the last result of a reported check. The
+discard of every earlier job at an activation has since replaced that branch.
+The SYNC unit entries of the subset, run alone on that tree, hit every side of
+the discard, and the full run has not been repeated.
 
 .. list-table::
    :header-rows: 1

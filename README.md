@@ -269,9 +269,10 @@ is the specification's.
   defeating sequence of ideal edges at 21 units. The case of the requirements (a slew limit of 2,000 at
   125 µs, 7.95 units) is met and measured by `line_jitter_def`, and the specification lists the slew limits
   that meet the target.
-- The SYNC proofs of one rise per cycle (`make formal`) load SYNC0 only while the channel is stopped, and the
-  SYNC1 proofs assume that the shift and width do not change from a load until its target passes its first
-  check and that a base loaded during a pulse lands a guard interval after its fall. The refused
+- The SYNC proofs of one rise per cycle (`make formal`) load the channel only while it is stopped or, at an
+  activation, while no pulse is high, falling or rising, and the SYNC1 proofs assume that the shift and width
+  do not change from a load until its target passes its first check and that a base loaded during a pulse
+  lands a guard interval after its fall. The refused
   configurations and the sequencer's bound give both, and `a_config_held_to_advance` checks the first in
   every simulation, but no proof covers them at the level of the whole SYNC generator. The whole-cycle cover runs without fine codes,
   because with them it took over 6 minutes.
@@ -321,8 +322,6 @@ is the specification's.
   of `SYNC0_NEXT` and `SYNC1_NEXT` first in clock a + 3, not in clock a + 1. The set clock of the
   update-pending bit is seen the same way, three clocks after the UPDATE write. Its clear clocks are read
   exactly.
-- The specification does not say what happens when a SYNC activation lands in the clock of the last result of
-  an earlier SYNC1 check job. The RTL then takes that result, so LATE1 can be set by the old target.
 - Under a broken byte-interface spacing, group reads and `RX_ARM` writes of a new frame go ahead of the
   `OFFSET` and `RING` commits of the previous frame that still wait, one clock each, and the specification
   sets no limit on how long a stream of them can hold those commits back.
@@ -368,5 +367,7 @@ is the specification's.
   earlier tree. In the six-core run of an earlier tree, without the held core and beside a full load, it
   reached its time-out at cycle 1,800 of 2,002, and the cause of that slower run was not found. In a run
   beside other loads on the same cores, `line_ring_break_def` took 1,095 s without a held core.
-- One branch of the RTL is not hit by the coverage run: a SYNC load in the clock of the last result of a
-  reported check (`odc_sync_chan`).
+- One branch of the RTL was not hit by the coverage run of this release: a SYNC load in the clock of the last
+  result of a reported check (`odc_sync_chan`). The discard of every earlier job at an activation has since
+  replaced that branch, and the SYNC unit entries of the coverage subset, run alone, hit every side of it. The
+  full coverage run has not been repeated on that tree.
