@@ -13,6 +13,7 @@ typedef struct {
 localparam logic [14:0] SERVO_IRQ_BITS = (15'(1) << IRQ_LOCK) | (15'(1) << IRQ_PHASE_ALARM) |
     (15'(1) << IRQ_FREQ_ALARM) | (15'(1) << IRQ_REF_LOST);
 localparam logic [1:0] SERVO_FREE_RUN = 2'd0;
+localparam logic [1:0] SERVO_ACQUIRE = 2'd1;
 localparam logic [1:0] SERVO_TRACK = 2'd2;
 localparam logic [1:0] SERVO_HOLDOVER = 2'd3;
 
@@ -706,6 +707,137 @@ task automatic servo_holdover();
   servo_finish("holdover");
 endtask
 
+// Trim as TRIM reads it now, after an update, and its move within the slew limit
+task automatic servo_slew_update(longint signed e_target, string what, int signed slew,
+                                 output int signed moved);
+  int signed trim_before;
+  int signed trim_after;
+  servo_trim_now(trim_before);
+  servo_update(e_target, what);
+  servo_trim_now(trim_after);
+  moved = trim_after - trim_before;
+  chk.check(moved <= slew && moved >= -slew, $sformatf(
+            "%s: trim moves from %0d to %0d, within the slew limit %0d", what, trim_before, trim_after, slew));
+endtask
+
+// Reference lost for 1,000 cycles of 31.25 us. The reference steps its time
+// 1 us ahead at about cycle 500, so the first difference back is 1 us behind.
+// Holdover freezes the trim over the whole loss, and without holdover the
+// loss leads to free-run, where the trim moves toward HOST_TRIM.
+task automatic servo_holdover_long();
+  localparam longint unsigned TIMEOUT = 64'h10_0000;
+  localparam longint unsigned LOSS_CLOCKS = 16_666_667;
+  localparam longint unsigned STEP_CLOCKS = 8_333_333;
+  localparam longint unsigned SAMPLE_CLOCKS = 100_000;
+  localparam int signed SLEW_ACQ = 161_000;
+  localparam int signed SLEW_TRACK = 8_000;
+  localparam int signed HOST_TARGET = -2_000_000;
+  localparam longint signed REFERENCE_STEP = -256_000;
+  longint unsigned last;
+  longint unsigned back;
+  logic      [1:0] lost_state;
+  logic     [31:0] data;
+  logic      [1:0] state;
+  int signed       frozen;
+  int signed       seen;
+  int signed       moved;
+  longint signed   distance;
+  longint signed   distance_prev;
+  int unsigned     samples;
+  bit              stepped;
+  lost_state = HOLDOVER_EN ? SERVO_HOLDOVER : SERVO_FREE_RUN;
+
+  // Lock with the reset timeout
+  servo_setup();
+  servo_write(REG_CTRL, 32'h1);
+  servo_program(32'h0208_0409, SLEW_ACQ, SLEW_TRACK, 16'd2, 24'(TIMEOUT));
+  servo_write(REG_HOST_TRIM, 32'(HOST_TARGET));
+  servo_update(-40_000, "enter acquire");
+  servo_update(100, "small");
+  servo_update(100, "lock");
+  servo_update(-30, "track");
+  servo_state_now(state);
+  chk.check(state == SERVO_TRACK, $sformatf("track before the loss, state %0d", state));
+  servo_clear_status();
+  servo_trim_now(frozen);
+
+  // Lost one timeout after the decision clock of the last difference
+  last = servo_last_arrival;
+  chk.note($sformatf("last difference in clock %0d, no difference for %0d clocks", last,
+                     LOSS_CLOCKS));
+  servo_read(REG_SERVO_STATUS, "state before the loss", last + TIMEOUT - 1, data);
+  chk.check(data[1:0] == SERVO_TRACK && !data[6], $sformatf(
+            "still track without REF_LOST before the loss: 0x%02h", data[7:0]));
+  servo_read(REG_SERVO_STATUS, "state after the loss", last + TIMEOUT + 2, data);
+  chk.check(data[1:0] == lost_state && data[6], $sformatf(
+            "state %0d with REF_LOST from the clock after the loss: 0x%02h", lost_state,
+            data[7:0]));
+  servo_read(REG_IRQ_STATUS, "IRQ_STATUS after the loss", last + TIMEOUT + 5, data);
+  chk.check(data[IRQ_REF_LOST], $sformatf("IRQ_REF_LOST after the loss: 0x%04h", data));
+  chk.check(tb_if.irq === 1'b1, "o_irq high after the loss");
+  servo_check_all("lost");
+
+  // Sample the trim and the state through the loss
+  back = last + LOSS_CLOCKS;
+  distance_prev = longint'(frozen) - longint'(HOST_TARGET);
+  if (distance_prev < 0) distance_prev = -distance_prev;
+  samples = 0;
+  stepped = 1'b0;
+  while (tb_if.cycle + SAMPLE_CLOCKS + 100 < back) begin
+    clk_rst.clocks(SAMPLE_CLOCKS - 20);
+    if (!stepped && tb_if.cycle >= last + STEP_CLOCKS) begin
+      chk.note($sformatf("reference steps 1 us ahead in clock %0d", tb_if.cycle));
+      stepped = 1'b1;
+    end
+    servo_state_now(state);
+    servo_trim_now(seen);
+    samples++;
+    chk.check(state == lost_state, $sformatf(
+              "state %0d in clock %0d of the loss, expected %0d", state, tb_if.cycle - last,
+              lost_state));
+    if (HOLDOVER_EN) begin
+      chk.check(seen == frozen, $sformatf(
+                "trim frozen at %0d in clock %0d of the loss: %0d", frozen, tb_if.cycle - last,
+                seen));
+    end else begin
+      distance = longint'(seen) - longint'(HOST_TARGET);
+      if (distance < 0) distance = -distance;
+      chk.check(distance <= distance_prev, $sformatf(
+                "trim %0d moves toward HOST_TRIM in clock %0d of the loss", seen,
+                tb_if.cycle - last));
+      distance_prev = distance;
+    end
+    if (samples % 20 == 0)
+      chk.note($sformatf("%0d clocks into the loss, trim %0d", tb_if.cycle - last, seen));
+  end
+  chk.check(stepped && samples >= 160, $sformatf(
+            "%0d trim samples over the loss, reference step taken", samples));
+  if (!HOLDOVER_EN) chk.check(seen == HOST_TARGET, "free-run trim at HOST_TRIM by the end");
+  servo_check_all("end of the loss");
+  servo_dg_reads("end of the loss");
+
+  // Return with the reference's step, then relock
+  clk_rst.before_edge(back - 8);
+  servo_slew_update(REFERENCE_STEP, "reference back with a 1 us step", SLEW_ACQ, moved);
+  chk.check(servo_last_arrival >= back, $sformatf(
+            "first difference back %0d clocks after the last", servo_last_arrival - last));
+  chk.check(servo_last_tdiff <= -500 * 256 && servo_last_tdiff > REFERENCE_STEP - 512, $sformatf(
+            "difference back of about 1 us: %0d", servo_last_tdiff));
+  chk.check(moved != 0, "trim moves at the first difference back");
+  servo_state_now(state);
+  chk.check(state == SERVO_ACQUIRE, $sformatf("acquire after the return, state %0d", state));
+  servo_slew_update(-300, "small", SLEW_ACQ, moved);
+  servo_slew_update(200, "lock", SLEW_TRACK, moved);
+  servo_state_now(state);
+  chk.check(state == SERVO_TRACK, $sformatf("track after the relock, state %0d", state));
+  servo_slew_update(-50, "track", SLEW_TRACK, moved);
+  servo_slew_update(80, "track", SLEW_TRACK, moved);
+  servo_check_all("relocked");
+  chk.check(servo_track_seen, "track reached");
+  chk.check(servo_holdover_seen == HOLDOVER_EN, "holdover reached exactly when it is built");
+  servo_finish("long holdover");
+endtask
+
 // CTRL.REFERENCE and CTRL.SERVO_EN changed in mid-run, and a host step while tracking
 task automatic servo_ctrl();
   longint unsigned arrival;
@@ -1217,6 +1349,7 @@ task automatic run_servo_test(string name, output bit found);
     "servo_freerun": servo_freerun();
     "servo_lock": servo_lock();
     "servo_holdover": servo_holdover();
+    "servo_holdover_long": servo_holdover_long();
     "servo_ctrl": servo_ctrl();
     "servo_dr11": servo_dr11();
     "servo_meet": servo_meet();
