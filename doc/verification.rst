@@ -74,7 +74,12 @@ edges:
        update, offset steps with the servo enabled on a follower against a
        difference on its way, an update or a free-run move in flight and the
        loss of the reference, DR-11, random runs with host and offset steps
-       and reset in mid-run
+       and reset in mid-run, and a reference lost for 1,000 cycles of
+       31.25 µs that returns with a 1 µs step (``servo_holdover_long``). In
+       that test the reference steps, not the node, because a host step on
+       the node would end holdover. The trim is sampled every 100,000 clocks
+       of the loss, and each update after the return is checked against the
+       slew limit of its state
    * - ``latch_*``
      - LATCH timestamps against the model and the pin times in both modes,
        overrun, every meeting case of the LATCH section, reset, datagram
