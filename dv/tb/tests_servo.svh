@@ -810,7 +810,7 @@ task automatic servo_holdover_long();
     if (samples % 20 == 0)
       chk.note($sformatf("%0d clocks into the loss, trim %0d", tb_if.cycle - last, seen));
   end
-  chk.check(stepped && samples >= 160, $sformatf(
+  chk.check(stepped && samples + 2 >= (LOSS_CLOCKS - TIMEOUT) / SAMPLE_CLOCKS, $sformatf(
             "%0d trim samples over the loss, reference step taken", samples));
   if (!HOLDOVER_EN) chk.check(seen == HOST_TARGET, "free-run trim at HOST_TRIM by the end");
   servo_check_all("end of the loss");
