@@ -80,7 +80,9 @@ edges:
        that test the reference steps, not the node, because a host step on
        the node would end holdover. The trim is sampled every 100,000 clocks
        of the loss, and each update after the return is checked against the
-       slew limit of its state
+       slew limit of its state. It runs on the default build only
+       (``servo_holdover_long_def``, minutes a run), and ``servo_holdover``
+       takes the loss on every build
    * - ``latch_*``
      - LATCH timestamps against the model and the pin times in both modes,
        overrun, every meeting case of the LATCH section, reset, datagram
