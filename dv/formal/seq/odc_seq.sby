@@ -7,9 +7,7 @@ spaced_cut
 
 [options]
 prove: mode prove
-prove: depth 48
 spaced: mode prove
-spaced: depth 48
 bmc: mode bmc
 bmc: depth 60
 cut: mode bmc
@@ -20,7 +18,11 @@ spaced_cut: depth 48
 spaced_cut: expect fail
 
 [engines]
-smtbmc yices
+prove: abc pdr
+spaced: abc pdr
+bmc: smtbmc yices
+cut: smtbmc yices
+spaced_cut: smtbmc yices
 
 [script]
 prove: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_seq_table.sv odc_seq.sv odc_seq_formal.sv --top odc_seq_formal
