@@ -635,12 +635,12 @@ exhaustive check of the SYNC placement rule.
        comes without an open job (``a_res_granted``). The names but
        ``a_gnt_reset``, which the reset gating makes true, are the
        concurrent assertions in ``odc_seq`` that check the same in every test
-     - Unbounded (k-induction at 48)
+     - Unbounded (PDR)
    * - Sequencer ``spaced``
      - As ``prove``, with requests of the frame job and the time difference at
        least 42 clocks apart: the last result within 38 clocks
        (``a_budget_spaced``)
-     - Unbounded (k-induction at 48)
+     - Unbounded (PDR)
    * - Sequencer LATCH operand ``prove``
      - Two copies of ``odc_seq`` with the same requests and operands, except
        that the operands of the four LATCH slots of the second copy are free
@@ -715,7 +715,10 @@ exhaustive check of the SYNC placement rule.
 Each sequencer bound is tight: the same proofs run one clock short (tasks
 ``cut`` and ``spaced_cut`` of ``dv/formal/seq/odc_seq.sby``, outside
 ``make formal`` because they are expected to fail) fail at that clock, and the
-sequencer unit test reaches both worst cases exactly.
+sequencer unit test reaches both worst cases exactly. These tasks are bounded
+at 48 and stay on ``smtbmc yices``. Run as proofs with ``abc pdr``, the engine
+of ``prove`` and ``spaced``, they fail too, both on ``a_budget``, with
+traces of 45 and 47 steps.
 
 The LATCH operand miter (``dv/formal/seq/fv_seq_latch_opnd.sv``, job
 ``odc_seq_latch.sby``) names only the two fields of ``seq_opnd_t`` that a
@@ -847,6 +850,79 @@ logic makes true, is also a concurrent assertion at the end of
      - ``a_rise_hit_one_tick_ahead``
    * - An armed target inside the compare window
      - ``a_armed_inside_window``
+
+Engines and run times
+~~~~~~~~~~~~~~~~~~~~~
+
+Each task of ``make formal`` runs on one core, and ``dv/formal/proofs.list``
+starts the longest first. The table gives the engine of each task and its
+processor time in the last full run (``JOBS=2`` on two cores of a loaded
+machine, the ``Elapsed process time`` that SymbiYosys reports). Tasks under
+10 s are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Time
+   * - SYNC ``reach_cycle``
+     - ``smtbmc bitwuzla``
+     - 314 s
+   * - SYNC ``place``
+     - ``abc dc2; pdr``
+     - 270 s
+   * - Sequencer ``spaced``
+     - ``abc pdr``
+     - 207 s
+   * - SYNC ``place_wide``
+     - ``abc dc2; pdr``
+     - 169 s
+   * - SYNC ``fine``
+     - ``smtbmc bitwuzla``
+     - 168 s
+   * - SYNC ``sync1_fine``
+     - ``smtbmc bitwuzla``
+     - 121 s
+   * - SYNC ``sync1_reach``
+     - ``smtbmc bitwuzla``
+     - 113 s
+   * - SYNC ``coarse``
+     - ``smtbmc yices``
+     - 87 s
+   * - Sequencer ``prove``
+     - ``abc pdr``
+     - 70 s
+   * - SYNC ``sync1_coarse``
+     - ``smtbmc bitwuzla``
+     - 62 s
+   * - Sequencer LATCH operand ``prove``
+     - ``smtbmc bitwuzla``
+     - 30 s
+   * - Servo ``prove``
+     - ``smtbmc yices``
+     - 25 s
+   * - Time base ``prove``
+     - ``smtbmc bitwuzla``
+     - 23 s
+   * - SYNC ``reach``
+     - ``smtbmc bitwuzla``
+     - 19 s
+
+The sequencer proofs ``prove`` and ``spaced`` run on ``abc pdr``, which proves
+their assertions without a depth. With k-induction at 48 on ``smtbmc yices``
+they had taken 400 s and 452 s on one core. In a separate run on one core,
+PDR took 93 s and 162 s, so the time of a PDR proof varies between runs. The
+invariants of the harness are still asserted and proved. The tasks ``cut``
+and ``spaced_cut``, run in prove mode on ``abc pdr``, fail (see above), so
+PDR still finds a bound that is one clock short.
+
+``place`` and ``place_wide`` rewrite the placement arithmetic with ABC's
+``dc2`` before PDR, which saves a third to a half of the time. The other SYNC
+tasks and the short tasks keep the engines that they were written with.
+
+The whole list with ``JOBS=2``, and the SYNC placement check beside it, took
+1,244 s on two cores of the loaded machine.
 
 Coverage
 --------
