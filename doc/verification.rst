@@ -910,10 +910,12 @@ machine, the ``Elapsed process time`` that SymbiYosys reports). Tasks under
      - 19 s
 
 The sequencer proofs ``prove`` and ``spaced`` run on ``abc pdr``, which proves
-their assertions without a depth. With k-induction at 48 on ``smtbmc yices``
-they had taken 400 s and 452 s on one core. In a separate run on one core,
-PDR took 93 s and 162 s, so the time of a PDR proof varies between runs. The
-invariants of the harness are still asserted and proved. The tasks ``cut``
+their assertions without a depth. Run one after the other on one core, with
+the machine less loaded than in the full run, ``prove`` took 81 s on PDR
+against 309 s with k-induction at 48 on ``smtbmc yices``, and ``spaced`` took
+220 s against 255 s. In another run PDR took 93 s and 162 s, so the time of a
+PDR proof varies between runs. The invariants of the harness are still
+asserted and proved. The tasks ``cut``
 and ``spaced_cut``, run in prove mode on ``abc pdr``, fail (see above), so
 PDR still finds a bound that is one clock short.
 
