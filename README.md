@@ -294,8 +294,7 @@ is the specification's.
   included, which is above the 12,000 of the area target. The target counts synthesized cells (`make synth`,
   11,037).
 - `make coverage` builds the testbench without assertions, because in Verilator they add about three
-  quarters to its longest run. The assertions run in the Verilator entries of `make test` and in every
-  simulation.
+  quarters to a run. The assertions run in every entry of `make test`.
 - Handshakes, invariants and the properties that a proof also covers are concurrent assertions, and they take
   most of the assertions' share of each simulation (Otley-DC verification, sections Assertions and Running
   the checks). The checks of an event's outcome are clocked immediate assertions. In the sequencer unit
