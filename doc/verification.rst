@@ -1174,7 +1174,8 @@ lines and 90% of the branches of the merged data. The run fails on a missing
 tool or file, a build error, a failed or timed-out entry, a data line that it
 cannot parse, a missed target, a wrong exclusion or an unhit cover point.
 
-The line build stays at ``-O1``, although its entry is the longest of the run.
+The subset takes no line entry today. When it took ``line_holdover_def``, the
+line build stayed at ``-O1``, although its entry was the longest of the run.
 Built with ``-O2`` or ``-O3``, it reached the simulated time of 10.28 ms in
 ``line_holdover_def`` (cycle 200 of the lost reference) 11% to 14% sooner, and
 its build took longer. The table gives the wall times of two runs of each,
