@@ -1157,11 +1157,12 @@ Coverage
 plan's cover points in Verilator 5.052, which runs the testbench sources that
 the simulator runs. ``dv/coverage/run_coverage.sh`` builds each testbench once
 for each build and runs its entries against that executable with their
-plusargs. The C++ of a line build is compiled with ``-O1``
-(``COVERAGE_CXX_OPT``), and that of the top-level and unit testbenches with
-``-O0`` (``COVERAGE_CXX_OPT_SHORT``): their entries run for seconds, so an
-optimized compile would cost more than it saves (the default build took 281 s
-to compile at ``-O1``, the removal builds about 135 s at ``-O0``). Nothing is
+plusargs. The C++ of a line build and of the default top-level build, which
+runs ``servo_holdover_long_def`` (16.7 million clocks), is compiled with
+``-O1`` (``COVERAGE_CXX_OPT``), and that of the other builds with ``-O0``
+(``COVERAGE_CXX_OPT_SHORT``): their entries run for seconds, so an optimized
+compile would cost more than it saves (the default build took 281 s to compile
+at ``-O1``, the removal builds about 135 s at ``-O0``). Nothing is
 compiled with ``-march=native``. Each entry writes its own coverage data, and
 ``verilator_coverage`` merges the data of each build and of all builds, and
 writes an lcov trace of each for viewers. ``dv/coverage/coverage_report.py``

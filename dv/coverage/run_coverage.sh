@@ -89,10 +89,12 @@ build_one() {
     dv/unit/timebase/*) cover=dv/coverage/odc_cover_timebase.sv ;;
   esac
   # Compile the builds whose entries take less time than an optimized
-  # compile (every top-level and unit testbench) without optimization
+  # compile (every testbench but the line and the default top level, which
+  # runs the long holdover) without optimization
   local opt=$cxx_opt_short
-  case "$flist" in
+  case "$flist-$build" in
     dv/line/*) opt=$cxx_opt ;;
+    dv/tb/*-default) opt=$cxx_opt ;;
   esac
   echo "build  $key ($opt)"
   local start
