@@ -276,6 +276,14 @@ is the specification's.
   configurations and the sequencer's bound give both, and `a_config_held_to_advance` checks the first in
   every simulation, but no proof covers them at the level of the whole SYNC generator. The whole-cycle cover runs without fine codes,
   because with them it took over 6 minutes.
+- A new SYNC1 target can fall before the fall of a single-shot SYNC1 pulse that still runs after SYNC0 has
+  stopped, when an activation with a short start and shift lands during that pulse (for example a width of
+  100,000 ns, a shift of 3,000 ns, then an activation with the start 1,000 ns ahead and shift 0). The rise is
+  armed only after the old fall and comes late, and the SYNC1 assertions of the channel fire in the SYNC unit
+  testbench. The specification gives no rule for this case, no refused configuration prevents it, and the RTL
+  is unchanged. The SYNC proofs exclude it (a load only while no pulse is high, falling or rising).
+- The specification does not say what a deactivation in the clock of the last result of a check does. The
+  RTL lets that result act, so a late target sets LATE0 or LATE1 as the output stops.
 - Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,992 against 1,700),
   the port latches (919 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
