@@ -133,6 +133,11 @@ class odc_sync_model;
   bit               update_pending;
   bit               late1_open;
   bit               checked_late[2];
+  bit               requested[2];
+
+  // LATE1 of a late SYNC1 check shows when its last result comes, unless an
+  // activation passes its check in that clock or before
+  longint unsigned  late1_due;
   longint unsigned  update_edge;
   longint unsigned  update_last_edge;
 
@@ -236,6 +241,7 @@ class odc_sync_model;
     cfg_err = 1'b0;
     update_pending = 1'b0;
     late1_open = 1'b0;
+    late1_due = 0;
     update_edge = 0;
     update_last_edge = 0;
     late_from = 0;
@@ -705,6 +711,11 @@ class odc_sync_model;
       if (who < 0) break;
       process_hit(who, best);
     end
+    if (late1_due != 0 && edge_num >= late1_due) begin
+      late[1] = 1'b1;
+      err_events++;
+      late1_due = 0;
+    end
     if (edge_num > done_edge) done_edge = edge_num;
   endfunction
 
@@ -849,6 +860,8 @@ class odc_sync_model;
         err_events++;
         return;
       end
+      // A result of an earlier job acts no more from this clock on
+      late1_due = 0;
       mode_active = value[3:2];
       cycle_active = cycle_shadow;
       width_active = width_shadow;
@@ -959,14 +972,32 @@ class odc_sync_model;
     // Check the pending targets of both outputs again from the new time
     for (int n = 0; n < 2; n++) begin
       checked_late[n] = 1'b0;
-      if (!running[n] || phase[n] != WAIT_RISE) continue;
+      requested[n] = running[n] && phase[n] == WAIT_RISE;
+      if (!requested[n]) continue;
       checked_late[n] = is_late(n, rise_target[n], edge_num, edge_num + 1 + SEQ_BUDGET, "step");
       if (checked_late[n]) begin
-        late[n] = 1'b1;
         if (n == 0 && edge_num <= act_check_end) start_or_late0 = 1'b1;
-        err_events++;
+        if (n == 0) begin
+          late[n] = 1'b1;
+          err_events++;
+        end
       end else begin
         armed_from[n] = edge_num + 1;
+      end
+    end
+
+    // Both checks request two clocks after the strobe, five operations each,
+    // and the last result follows six clocks after the grant. With a job
+    // still in flight the clock is not followed and LATE1 shows at once.
+    if (checked_late[1]) begin
+      if (seq_free <= edge_num + 2) begin
+        bit sync1_first;
+        sync1_first = !requested[0] || last_granted == 0;
+        late1_due = edge_num + 2 + (sync1_first ? 0 : 5) + 6;
+        last_granted = requested[0] && sync1_first ? 0 : 1;
+      end else begin
+        late[1] = 1'b1;
+        err_events++;
       end
     end
     // Each late target sets its own bit, and a late SYNC0 target stops SYNC1 too
