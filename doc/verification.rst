@@ -65,7 +65,7 @@ edges:
        clocks around each edge, the clocks in which the update-pending bit
        sets and clears and the cases in which it stays set after SYNC0 stops,
        ``SYNC0_NEXT`` and ``SYNC1_NEXT`` in the clock before and the clock of
-       every change
+       every change, and an activation in the clock of the late SYNC1 result of a step
    * - ``servo_*``
      - Trim, state, interrupts and time bit-exact and clock-exact against the
        model: the sign of the correction, both ends of the gain range and

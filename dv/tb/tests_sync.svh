@@ -2030,6 +2030,129 @@ task automatic sync_ack_ignored();
   sync_finish("acknowledge ignored");
 endtask
 
+// An activation in the clock of the last result of a late SYNC1 check that a
+// step requested. The step in clock s passes both pending targets. Both checks
+// request in s + 2, SYNC0 (granted first, because SYNC1 was granted last) is
+// granted in s + 2 and SYNC1 in s + 7, and each last result comes six clocks
+// after its grant, so LATE0 shows from s + 8 and LATE1 from s + 13. Case 0
+// activates in s + 13, which ignores the SYNC1 result. Case 1 activates in
+// s + 14, after LATE1 has set, and case 2 does not activate.
+task automatic sync_activate_at_old_result();
+  localparam longint unsigned Cycle = 15000;
+  bit              irq_seen[longint unsigned];
+  logic [63:0]     start;
+  logic [63:0]     target0;
+  logic [63:0]     new_start;
+  logic [31:0]     data;
+  logic            err;
+  longint unsigned landing;
+  apb_result_t     result;
+  process          sampler;
+  sync_begin(sync_random_load());
+
+  // Record o_irq in every clock, sampled in its low phase
+  fork
+    begin
+      sampler = process::self();
+      forever begin
+        @(negedge tb_if.clk);
+        irq_seen[tb_if.cycle + 1] = tb_if.irq;
+      end
+    end
+  join_none
+  wait (sampler != null);
+  apb.write(REG_IRQ_ENABLE, 32'(1) << IRQ_SYNC_ERR, 4'hF, err);
+
+  for (int c = 0; c < 3; c++) begin
+    longint unsigned act_edge;
+    bit              late1_expected;
+    chk.note($sformatf("case %0d: %s", c, c == 0 ? "activation in s + 13" :
+                       c == 1 ? "activation in s + 14" : "no activation"));
+    sync_clear_status();
+    sync_check_irq($sformatf("case %0d before the run", c));
+
+    // Run both outputs for two cycles
+    start = sync_start_ahead(3000, 3500);
+    sync_configure(start, Cycle, 2000, 4000, 1);
+    sync_activate(SYNC_CYCLIC, 1'b1);
+    target0 = start + 2 * Cycle;
+    new_start = target0 + 64'd20000;
+    sync_wait_until(target0 - 64'd6500);
+    sync_write_start(new_start);
+    sync_model.advance(tb_if.cycle);
+    chk.check_eq("pending SYNC0 target before the step", sync_model.rise_target[0], target0);
+    if (SYNC1_EN) begin
+      chk.check_eq("pending SYNC1 target before the step", sync_model.rise_target[1],
+                   target0 + 64'd4000);
+      chk.check_eq("SYNC1 granted last before the step", sync_model.last_granted, 1);
+    end
+
+    // Step past both targets about 5 us before the start
+    sync_wait_until(target0 - 64'd5200);
+    landing = tb_if.cycle + 12;
+    sync_step_at(landing, 64'sd12000);
+    chk.note($sformatf("step lands in clock s = %0d, %0d ns before the SYNC0 target", landing,
+                       $signed(target0 - sync_ns(landing - 1))));
+
+    // Clear the SYNC interrupt bits on the path in s + 10, after the LATE0 event in s + 9
+    clk_rst.before_edge(landing + 10 - 1);
+    apb.access(1'b1, REG_IRQ_STATUS, 32'h0000_000F, 4'hF, result);
+    chk.check_eq("interrupt clear on the path in s + 10", result.done_edge - 1, landing + 10);
+    sync_model.advance(landing + 10);
+    sync_model.err_events = 0;
+    sync_model.overrun_events = 0;
+    sync_model.rise_events[0] = 0;
+    sync_model.rise_events[1] = 0;
+
+    // Activate in s + 13 or s + 14
+    act_edge = 0;
+    if (c < 2) begin
+      clk_rst.before_edge(landing + 13 + c - 1);
+      sync_activate(SYNC_CYCLIC, 1'b1);
+      act_edge = apb.last.done_edge - 1;
+      chk.check_eq("activation on the planned path clock", act_edge, landing + 13 + c);
+    end
+
+    // Status right after the last result
+    sync_status_at(landing + 20, "after the last check result", data);
+    late1_expected = SYNC1_EN && c != 0;
+    chk.check_eq($sformatf("case %0d: LATE0", c), data[10], 1'b1);
+    chk.check_eq($sformatf("case %0d: LATE1", c), data[11], late1_expected);
+    chk.check_eq($sformatf("case %0d: START_LATE", c), data[8], 1'b0);
+    chk.check_eq($sformatf("case %0d: SYNC0 runs", c), data[0], c < 2);
+    chk.check_eq($sformatf("case %0d: SYNC1 runs", c), data[1], c < 2 && SYNC1_EN);
+
+    // o_irq: the LATE0 event in s + 9 raises it in s + 11, the clear drops it
+    // in s + 12, and a LATE1 event in s + 14 raises it again in s + 16
+    clk_rst.before_edge(landing + 60);
+    chk.check_eq($sformatf("case %0d: o_irq in s + 10", c), irq_seen[landing + 10], 1'b0);
+    chk.check_eq($sformatf("case %0d: o_irq in s + 11 from LATE0", c), irq_seen[landing + 11], 1'b1);
+    for (longint unsigned x = landing + 12; x < landing + 60; x++)
+      chk.check_eq($sformatf("case %0d: o_irq in s + %0d", c, x - landing), irq_seen[x],
+                   late1_expected && x >= landing + 16);
+
+    // Both outputs run the new start
+    if (c < 2) begin
+      sync_wait_until(new_start + 2 * Cycle + 8000);
+      sync_compare($sformatf("case %0d: new start", c));
+      chk.check(sync_model.rise_events[0] >= 3, $sformatf("case %0d: SYNC0 rose at the new start", c));
+      chk.check(sync_model.rise_events[1] >= (SYNC1_EN ? 3 : 0),
+                $sformatf("case %0d: SYNC1 rose after the new start", c));
+      sync_check_status($sformatf("case %0d: new start", c), 1'b1, 1'b1);
+      sync_check_irq($sformatf("case %0d: new start", c));
+      sync_stop();
+    end else begin
+      sync_wait_ns(5000);
+      sync_compare("no activation");
+      sync_check_status("no activation", 1'b1, 1'b1);
+      sync_check_irq("no activation");
+    end
+  end
+  if (!SYNC1_EN) chk.check_eq("SYNC1 never changed", sync_compared[1], 0);
+  sampler.kill();
+  sync_finish("activation at an old result");
+endtask
+
 task automatic run_sync_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2061,6 +2184,7 @@ task automatic run_sync_test(string name, output bit found);
     "sync_pending": sync_pending();
     "sync_next_clocks": sync_next_clocks();
     "sync_ack_ignored": sync_ack_ignored();
+    "sync_activate_at_old_result": sync_activate_at_old_result();
     default: found = 1'b0;
   endcase
 endtask
