@@ -543,10 +543,9 @@ module odc_sync_chan
   // verilator coverage_off
   localparam logic [NS_W-1:0] HALF_WINDOW_NS = NS_W'(1 << (SYNC_WINDOW_NS_W - 1));
 
-  logic            sva_after_step_r;
-  logic [NS_W-1:0] sva_since_target;
-  logic [     1:0] sva_rises_r;
-  logic            sva_sync_prev_r;
+  logic       sva_after_step_r;
+  logic [1:0] sva_rises_r;
+  logic       sva_sync_prev_r;
 
   // Track a step until a check that was requested after it
   always_ff @(posedge i_clk) begin
@@ -558,8 +557,6 @@ module odc_sync_chan
       sva_after_step_r <= 1'b0;
     end
   end
-
-  assign sva_since_target = i_time.ns - target_r;
 
   // Count output rises since the rise compare was last armed
   always_ff @(posedge i_clk) begin
@@ -582,7 +579,7 @@ module odc_sync_chan
   a_armed_inside_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tgt_r == TGT_ARMED) && !i_step |->
-    (sva_since_target < HALF_WINDOW_NS) || (-sva_since_target < HALF_WINDOW_NS));
+    (NS_W'(i_time.ns - target_r) < HALF_WINDOW_NS) || (NS_W'(target_r - i_time.ns) < HALF_WINDOW_NS));
 
   // Each checked target gives at most one rise compare hit: after a hit the
   // next one needs a new check or a load
@@ -614,19 +611,21 @@ module odc_sync_chan
   a_no_edge_in_step_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> !o_sync && (o_fine == '0));
 
+  // Compute the wide differences inside the consequents, so the simulator
+  // evaluates them only in the clocks in which the antecedent holds
   if (FINE_EN) begin : g_assert_fine
-    logic [TS_W-1:0] sva_distance;
-
-    assign sva_distance = {target_r, TS_FRAC_W'(0)} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
-                        - TS_W'(|i_time.frac[FRAC_W-TS_FRAC_W-1:0]);
-
     a_rise_hit_one_tick_ahead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rise_hit |-> (sva_distance >= TS_W'(TICK_TS - 1)) && (sva_distance < TS_W'(2 * TICK_TS)));
+      rise_hit |-> ((TS_W'({target_r, TS_FRAC_W'(0)} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
+                         - TS_W'(|i_time.frac[FRAC_W-TS_FRAC_W-1:0])) inside
+                    {[TS_W'(TICK_TS - 1) : TS_W'(2 * TICK_TS - 1)]})));
   end else begin : g_assert_exact
     a_rise_at_first_edge_past_target :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (tgt_r == TGT_ARMED) && !fall_armed_r && !kill |-> rise_hit == !sva_since_target[NS_W-1]);
+      (tgt_r == TGT_ARMED) && !fall_armed_r && !kill |->
+      rise_hit == ($signed(
+        NS_W'(i_time.ns - target_r)
+    ) >= 0));
   end
 
   // Without fine codes the falling compare hits in the first clock at or past
@@ -658,13 +657,12 @@ module odc_sync_chan
   // sequencer budgets, so it is checked again long before the guard interval
   localparam logic signed [NS_W-1:0] WAIT_AHEAD_NS =
       NS_W'((1 << SYNC_RECHECK_BIT) - 4 * SEQ_BUDGET);
-  logic signed [NS_W-1:0] sva_ahead;
-
-  assign sva_ahead = target_r - i_time.ns;
 
   a_wait_target_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (tgt_r == TGT_WAIT) && !i_step |-> sva_ahead >= WAIT_AHEAD_NS);
+    (tgt_r == TGT_WAIT) && !i_step |-> $signed(
+      NS_W'(target_r - i_time.ns)
+  ) >= WAIT_AHEAD_NS);
 
   // A load that advances reads shift and width in the grant clocks of the jobs
   // that give its target and fall, so neither may change from the clock after
@@ -694,13 +692,23 @@ module odc_sync_chan
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_gnt |=> req_r);
 
+  // Copy the operands only in a clock whose request waits, and compare them
+  // in the clock after it
+  logic                       sva_opnd_wait_r;
+  logic [$bits(o_opnd.a)-1:0] sva_opnd_a_r;
+  logic [$bits(o_opnd.d)-1:0] sva_opnd_d_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_opnd_wait_r <= i_rst_n & req_r & ~i_gnt & ~discard_r & ~i_stop;
+    if (req_r && !i_gnt && !discard_r && !i_stop) begin
+      sva_opnd_a_r <= o_opnd.a;
+      sva_opnd_d_r <= o_opnd.d;
+    end
+  end
+
   a_operands_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_r && !i_gnt && !discard_r && !i_stop |=> $stable(
-      o_opnd.a
-  ) && $stable(
-      o_opnd.d
-  ));
+    sva_opnd_wait_r |-> (o_opnd.a === sva_opnd_a_r) && (o_opnd.d === sva_opnd_d_r));
 
   a_grant_only_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_gnt |-> req_r);
@@ -746,18 +754,30 @@ module odc_sync_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sva_old_result |-> !o_late && !o_new_target && !check_ok);
 
+  // Copy the target and fall compare in the clock of an old result
+  logic                         sva_old_seen_r;
+  logic                         sva_old_no_load_r;
+  logic [             NS_W-1:0] sva_old_target_r;
+  logic [$bits(fall_win_r)-1:0] sva_old_fall_win_r;
+  logic [$bits(fall_pos_r)-1:0] sva_old_fall_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_old_seen_r    <= i_rst_n & sva_old_result;
+    sva_old_no_load_r <= i_rst_n & sva_old_result & ~i_load;
+    if (sva_old_result) begin
+      sva_old_target_r   <= o_target;
+      sva_old_fall_win_r <= fall_win_r;
+      sva_old_fall_pos_r <= fall_pos_r;
+    end
+  end
+
   a_old_result_keeps_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_old_result && !i_load |=> o_target == $past(
-      o_target
-  ));
+    sva_old_no_load_r |-> o_target == sva_old_target_r);
 
   a_old_result_keeps_fall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_old_result |=> (fall_win_r === $past(
-      fall_win_r
-  )) && (fall_pos_r === $past(
-      fall_pos_r
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_old_seen_r |-> (fall_win_r === sva_old_fall_win_r) && (fall_pos_r === sva_old_fall_pos_r));
 
   a_new_request_after_old_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -878,23 +898,30 @@ module odc_sync_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late |-> sva_check_wait_r);
 
   if (FINE_EN) begin : g_assert_rise_fine
-    logic        [SVA_FULL_W-1:0] sva_time_prev_r;
-    logic signed [SVA_FULL_W-1:0] sva_pin_error;
+    logic [SVA_FULL_W-1:0] sva_time_prev_r;
 
     always_ff @(posedge i_clk) begin
       sva_time_prev_r <= sva_now;
     end
 
-    assign sva_pin_error = sva_time_prev_r + SVA_FULL_W'(fine_r) * SVA_STEP
-                         - {sva_hit_target_r, FRAC_W'(0)};
+    // Take the pin error only in a rise clock, because the time of the clock
+    // before changes in every clock
+    function automatic logic signed [SVA_FULL_W-1:0] sva_pin_error(
+        input logic [SVA_FULL_W-1:0] time_prev, input logic [CODE_W-1:0] fine,
+        input logic [NS_W-1:0] target);
+      return time_prev + SVA_FULL_W'(fine) * SVA_STEP - {target, FRAC_W'(0)};
+    endfunction
 
     a_rise_within_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sva_rise_seen |-> (sva_edge_error > -SVA_STEP) && (sva_edge_error <= SVA_STEP));
 
     a_rise_pin_within_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sva_rise_seen |-> (sva_pin_error > -SVA_PIN_MAX) && (sva_pin_error <= SVA_PIN_MAX));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_rise_seen |-> (sva_pin_error(
+        sva_time_prev_r, fine_r, sva_hit_target_r
+    ) > -SVA_PIN_MAX) && (sva_pin_error(
+        sva_time_prev_r, fine_r, sva_hit_target_r
+    ) <= SVA_PIN_MAX));
   end else begin : g_assert_rise_coarse
     a_rise_within_tick :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
