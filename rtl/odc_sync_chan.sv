@@ -608,8 +608,16 @@ module odc_sync_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rise_out |-> (tgt_r == TGT_ARMED) && !fall_armed_r && run_r);
 
+  // Mark the clock after a step
+  logic sva_after_step_clock_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_after_step_clock_r <= i_rst_n & i_step;
+  end
+
   a_no_edge_in_step_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |=> !o_sync && (o_fine == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sva_after_step_clock_r |-> !o_sync && (o_fine == '0));
 
   // Compute the wide differences inside the consequents, so the simulator
   // evaluates them only in the clocks in which the antecedent holds
@@ -689,8 +697,15 @@ module odc_sync_chan
     i_load_adv && req_r && i_gnt && ((kind_r == JOB_ADVANCE) || fresh_r) |->
     (i_incr == sva_held_incr) && (i_width == sva_held_width));
 
+  // Mark the clock after a request waits
+  logic sva_req_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_req_wait_r <= i_rst_n & req_r & ~i_gnt;
+  end
+
   a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r && !i_gnt |=> req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_req_wait_r |-> req_r);
 
   // Copy the operands only in a clock whose request waits, and compare them
   // in the clock after it
@@ -779,11 +794,18 @@ module odc_sync_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sva_old_seen_r |-> (fall_win_r === sva_old_fall_win_r) && (fall_pos_r === sva_old_fall_pos_r));
 
+  // Mark the clock after an old job is open, with the request before it
+  logic sva_old_open_r;
+  logic sva_req_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_old_open_r <= i_rst_n & sva_old_r & ~res_last;
+    sva_req_prev_r <= o_req;
+  end
+
   a_new_request_after_old_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sva_old_r && !res_last |=> !(o_req && !$past(
-      o_req
-  )));
+    sva_old_open_r |-> !(o_req && !sva_req_prev_r));
 
   // One rise per cycle, in units of 2^-32 ns
   localparam int SVA_FULL_W = NS_W + FRAC_W;
