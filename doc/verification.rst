@@ -645,8 +645,8 @@ of a new frame, and ``a_commit_expected`` checks that no other commit reaches
 the path. ``odc_dgram`` checks that only an early byte loses its access to a
 waiting commit (``a_drop_early``).
 
-In the units other than the SYNC generator, a property that spans clocks is
-written so that each attempt ends in its own clock. A ``|=>`` implication, a
+In every unit, a property that spans clocks is written so that each attempt
+ends in its own clock. A ``|=>`` implication, a
 ``##N`` delay, a ``##[1:N]`` range or a ``[* N]`` repetition starts an attempt
 in every clock and keeps it open, and ``$past`` and ``$stable`` keep a copy of
 their operand. The assertion section holds the same state in a register of the
@@ -776,6 +776,32 @@ own share.
      - registered antecedents
      - the request dropped without a grant, the raw time loaded while the
        request waits: ``latch_meet_def``
+   * - ``odc_sync_chan``: ``a_request_held``
+     - registered antecedent
+     - the request dropped without a grant: ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_operands_held``
+     - registered antecedent and copies of the operands
+     - the time taken again in every clock of a waiting request:
+       ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_no_edge_in_step_clock``
+     - registered antecedent
+     - the output kept high through a step: ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_old_result_keeps_target``,
+       ``a_old_result_keeps_fall``, ``a_new_request_after_old_job``
+     - registered antecedents and copies of the target, the fall compare and
+       the request
+     - an activation that leaves a job in flight undiscarded, the fall
+       compare loaded from every result of the channel, a request raised
+       while a job runs: ``sync_unit_activate_at_old_result``
+   * - ``odc_sync_chan``: ``a_armed_inside_window``, ``a_wait_target_ahead``,
+       ``a_rise_hit_one_tick_ahead``, ``a_rise_at_first_edge_past_target``,
+       ``a_rise_pin_within_step``
+     - the difference to the time formed in the consequent, so that it is
+       evaluated only in the clocks in which the antecedent holds
+     - a checked target placed in the wrong state, near or far
+       (``sync_unit_s1``, ``sync_unit_minimal``), the rise compare opened 16
+       fine steps earlier (``sync_unit_s1``), the fine code inverted in its
+       top bit (``sync_unit_s1``)
 
 Proofs
 ------
