@@ -691,6 +691,17 @@ removed, and busy with that of any other unit removed. Its work therefore does
 not add up unit by unit, and a new multi-clock property can cost more than its
 own share.
 
+The properties of ``odc_sync_chan`` were rewritten later in the same way. On
+the same short line run, on two shared cores with a warm cache, the main thread
+took 16.5 s and 16.1 s with the wide differences moved into the consequents and
+most ``$past`` and ``$stable`` copies registered, against 17.7 s and 18.6 s
+before, and 14.2 s and 13.2 s with the channel's assertion section removed.
+The user time fell from 32.0 s and 34.7 s to 17.8 s and 17.4 s, because the
+second thread stayed below 1 s. Without the section it was still busy (11 s
+and 13 s). Two runs of the final forms beside other simulations took 13.2 s
+and 14.0 s in the main thread. ``line_lock_gbe`` was not measured in a
+comparable pair.
+
 .. list-table::
    :header-rows: 1
 
