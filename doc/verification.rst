@@ -652,8 +652,8 @@ of a new frame, and ``a_commit_expected`` checks that no other commit reaches
 the path. ``odc_dgram`` checks that only an early byte loses its access to a
 waiting commit (``a_drop_early``).
 
-In the units other than the SYNC generator, a property that spans clocks is
-written so that each attempt ends in its own clock. A ``|=>`` implication, a
+In every unit, a property that spans clocks is written so that each attempt
+ends in its own clock. A ``|=>`` implication, a
 ``##N`` delay, a ``##[1:N]`` range or a ``[* N]`` repetition starts an attempt
 in every clock and keeps it open, and ``$past`` and ``$stable`` keep a copy of
 their operand. The assertion section holds the same state in a register of the
@@ -697,6 +697,17 @@ assertion section of any one of ``odc_seq``, ``odc_dgram``, ``odc_monitor``,
 removed, and busy with that of any other unit removed. Its work therefore does
 not add up unit by unit, and a new multi-clock property can cost more than its
 own share.
+
+The properties of ``odc_sync_chan`` were rewritten later in the same way. On
+the same short line run, on two shared cores with a warm cache, the main thread
+took 16.5 s and 16.1 s with the wide differences moved into the consequents and
+most ``$past`` and ``$stable`` copies registered, against 17.7 s and 18.6 s
+before, and 14.2 s and 13.2 s with the channel's assertion section removed.
+The user time fell from 32.0 s and 34.7 s to 17.8 s and 17.4 s, because the
+second thread stayed below 1 s. Without the section it was still busy (11 s
+and 13 s). Two runs of the final forms beside other simulations took 13.2 s
+and 14.0 s in the main thread. ``line_lock_gbe`` was not measured in a
+comparable pair.
 
 .. list-table::
    :header-rows: 1
@@ -783,6 +794,32 @@ own share.
      - registered antecedents
      - the request dropped without a grant, the raw time loaded while the
        request waits: ``latch_meet_def``
+   * - ``odc_sync_chan``: ``a_request_held``
+     - registered antecedent
+     - the request dropped without a grant: ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_operands_held``
+     - registered antecedent and copies of the operands
+     - the time taken again in every clock of a waiting request:
+       ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_no_edge_in_step_clock``
+     - registered antecedent
+     - the output kept high through a step: ``sync_unit_s1``
+   * - ``odc_sync_chan``: ``a_old_result_keeps_target``,
+       ``a_old_result_keeps_fall``, ``a_new_request_after_old_job``
+     - registered antecedents and copies of the target, the fall compare and
+       the request
+     - an activation that leaves a job in flight undiscarded, the fall
+       compare loaded from every result of the channel, a request raised
+       while a job runs: ``sync_unit_activate_at_old_result``
+   * - ``odc_sync_chan``: ``a_armed_inside_window``, ``a_wait_target_ahead``,
+       ``a_rise_hit_one_tick_ahead``, ``a_rise_at_first_edge_past_target``,
+       ``a_rise_pin_within_step``
+     - the difference to the time formed in the consequent, so that it is
+       evaluated only in the clocks in which the antecedent holds
+     - a checked target placed in the wrong state, near or far
+       (``sync_unit_s1``, ``sync_unit_minimal``), the rise compare opened 16
+       fine steps earlier (``sync_unit_s1``), the fine code inverted in its
+       top bit (``sync_unit_s1``)
 
 Proofs
 ------
