@@ -25,8 +25,12 @@ lint-%:
 	@echo "== lint $* (slang)"
 	slang --quiet --top odc_top -f rtl/odc_$*.f
 
+# The wall-clock time-out of a test entry only ends a run that hangs outside
+# simulated time; every testbench stops a hang in simulated time with its own
+# cycle watchdog, which fails the test. line_jitter_def took 1,551 s on one
+# core of a loaded two-core run, so 1,800 s left too little for slower cores.
 test:
-	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test TEST_TIMEOUT=1800 dv/run_tests.sh dv/tests.list
+	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/test TEST_TIMEOUT=3600 dv/run_tests.sh dv/tests.list
 
 coverage:
 	JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR)/coverage TEST_TIMEOUT=3600 dv/coverage/run_coverage.sh dv/tests.list

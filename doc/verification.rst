@@ -1700,8 +1700,12 @@ first slots. One core for every four slots, at most one
 for each entry marked ``@wide`` (``line_jitter_def`` and
 ``line_ring_break_def``, the two longest test runs), is held back, so that the
 simulator's second thread in such a run has a core of its own. A held core
-joins the pool when its run ends. A run longer than its time-out (1,800 s for
-``make test``, 3,600 s for the coverage entries, 1,800 s for a proof) fails.
+joins the pool when its run ends. A run longer than its time-out (3,600 s for
+``make test`` and for the coverage entries, 1,800 s for a proof) fails. The
+time-out of a test entry only ends a run that hangs outside simulated time,
+because every testbench stops a hang in simulated time with its own cycle
+watchdog. It was raised from 1,800 s when ``line_jitter_def`` took 1,551 s on
+one core of a two-core run beside other loads.
 
 Engines and builds
 ~~~~~~~~~~~~~~~~~~
