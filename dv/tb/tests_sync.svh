@@ -2037,9 +2037,12 @@ endtask
 // after its grant, so LATE0 shows from s + 8 and LATE1 from s + 13. Case 0
 // activates in s + 13, which ignores the SYNC1 result. Case 1 activates in
 // s + 14, after LATE1 has set, and case 2 does not activate.
+// o_irq of each clock in sync_activate_at_old_result, kept at module scope
+// because Verilator refuses a forked write of a task's associative array
+bit sync_irq_seen[longint unsigned];
+
 task automatic sync_activate_at_old_result();
   localparam longint unsigned Cycle = 15000;
-  bit              irq_seen[longint unsigned];
   logic [63:0]     start;
   logic [63:0]     target0;
   logic [63:0]     new_start;
@@ -2056,7 +2059,7 @@ task automatic sync_activate_at_old_result();
       sampler = process::self();
       forever begin
         @(negedge tb_if.clk);
-        irq_seen[tb_if.cycle + 1] = tb_if.irq;
+        sync_irq_seen[tb_if.cycle + 1] = tb_if.irq;
       end
     end
   join_none
@@ -2125,10 +2128,10 @@ task automatic sync_activate_at_old_result();
     // o_irq: the LATE0 event in s + 9 raises it in s + 11, the clear drops it
     // in s + 12, and a LATE1 event in s + 14 raises it again in s + 16
     clk_rst.before_edge(landing + 60);
-    chk.check_eq($sformatf("case %0d: o_irq in s + 10", c), irq_seen[landing + 10], 1'b0);
-    chk.check_eq($sformatf("case %0d: o_irq in s + 11 from LATE0", c), irq_seen[landing + 11], 1'b1);
+    chk.check_eq($sformatf("case %0d: o_irq in s + 10", c), sync_irq_seen[landing + 10], 1'b0);
+    chk.check_eq($sformatf("case %0d: o_irq in s + 11 from LATE0", c), sync_irq_seen[landing + 11], 1'b1);
     for (longint unsigned x = landing + 12; x < landing + 60; x++)
-      chk.check_eq($sformatf("case %0d: o_irq in s + %0d", c, x - landing), irq_seen[x],
+      chk.check_eq($sformatf("case %0d: o_irq in s + %0d", c, x - landing), sync_irq_seen[x],
                    late1_expected && x >= landing + 16);
 
     // Both outputs run the new start
