@@ -1402,19 +1402,20 @@ the report reads each bin's hit count from the merged coverage data.
 Results
 ~~~~~~~
 
-Measured with ``make coverage`` within ``make ci`` (eight job slots): all 358
-entries of the subset pass, and 118 of 118 cover points are hit. The run took
-40 minutes, 23 of them for ``line_holdover_def`` in Verilator, which runs
-alongside the other entries. The two default-build ``frame_delay_window``
-entries joined the subset after that run and have not run with coverage yet. The lines that would stay unhit are the constant
-functions that fill the sequencer's 100 Mb/s and gigabit tables during
-elaboration, which never run in simulation, and they are excluded. The
-assertion sections of the units, with their helper registers, are not counted
-(``coverage_off``). Every line is hit. One branch stays unhit, in the SYNC
-channel: a load in the clock of the last result of a reported check. The
-discard of every earlier job at an activation has since replaced that branch.
-The SYNC unit entries of the subset, run alone on that tree, hit every side of
-the discard, and the full run has not been repeated.
+Measured with ``make coverage`` within ``make ci`` (six job slots) on commit
+6a01371: the 36 entries of the subset pass, and 118 of 118 cover points are
+hit. The seven builds took 459 s and the entries 243 s of one core each,
+187 s of it for ``servo_holdover_long_def``. The subset was picked from the
+per-entry data of a run of all 358 candidates of release 1.2, before the
+fixes of this tree. On this tree the subset hits every line and every branch
+of the merged data, so no candidate left out can add to it. The lines that
+would stay unhit are the constant functions that fill the sequencer's
+100 Mb/s and gigabit tables during elaboration, which never run in
+simulation, and they are excluded. The assertion sections of the units, with
+their helper registers, are not counted (``coverage_off``). The branch that
+release 1.2 left unhit (a SYNC load in the clock of the last result of a
+reported check) was replaced by the discard of every earlier job at an
+activation, and every side of the discard is hit.
 
 .. list-table::
    :header-rows: 1
@@ -1423,17 +1424,17 @@ the discard, and the full run has not been repeated.
      - Lines
      - Branches
    * - Default
-     - 1,905 of 1,916 (99.4%)
-     - 706 of 717 (98.5%)
+     - 1,909 of 1,922 (99.3%)
+     - 704 of 717 (98.2%)
    * - Minimal
-     - 1,513 of 1,599 (94.6%)
-     - 487 of 517 (94.2%)
+     - 1,465 of 1,605 (91.3%)
+     - 475 of 517 (91.9%)
    * - Unit testbenches
-     - 1,646 of 1,702 (96.7%)
-     - 616 of 641 (96.1%)
+     - 664 of 679 (97.8%)
+     - 257 of 282 (91.1%)
    * - All builds merged, against 90%
-     - 1,916 of 1,916 (100.0%)
-     - 716 of 717 (99.9%)
+     - 1,922 of 1,922 (100.0%)
+     - 717 of 717 (100.0%)
 
 Verilator differences
 ~~~~~~~~~~~~~~~~~~~~~

@@ -192,21 +192,23 @@ LATCH unit has no inputs.
 
 ### Coverage
 
-Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` within `make ci` (eight
-job slots) over 358 entries of the test list (the subset and its reasons are in `doc/verification.rst`), with
-four exclusions, each with its reason in `dv/coverage/exclusions.txt`. All 118 cover points of the test plan
-are hit, among them every SYNC mode and the past-start rule, both LATCH modes on both edges of both inputs,
-every monitor state and transition, the reference lost for 1,000 cycles and returning with a step, every
-`DG_STATUS` error, every interrupt source, every pair of port speeds on each downstream port with the gigabit
-status bits, and every bin of the cable redundancy group (`cg_ring`: both orientations on each port, the
-same-clock case, each link change, every drop cause and new field, the `RING` commit by datagram, a `RING`
-write by host and by datagram while a measurement runs).
+Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` within `make ci` (six
+job slots) on commit 6a01371. The run takes the 36 entries of `dv/coverage/subset.list`, which
+`dv/coverage/select_subset.py` picked from a run of all 358 candidate entries of release 1.2 because together
+they hit every line, branch and cover point bin that the candidates hit (the rule and the candidates are in
+`doc/verification.rst`). There are four exclusions, each with its reason in `dv/coverage/exclusions.txt`. All
+118 cover points of the test plan are hit, among them every SYNC mode and the past-start rule, both LATCH
+modes on both edges of both inputs, every monitor state and transition, the reference lost for 1,000 cycles
+and returning with a step (`servo_holdover_long_def`), every `DG_STATUS` error, every interrupt source, every
+pair of port speeds on each downstream port with the gigabit status bits, and every bin of the cable
+redundancy group (`cg_ring`). The figures of one build are lower than in release 1.2, because the subset
+leaves out an entry of one build whose points an entry of another build hits.
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 1,905 of 1,916 (99.4%) | 706 of 717 (98.5%) |
-| Minimal | 1,513 of 1,599 (94.6%) | 487 of 517 (94.2%) |
-| All builds and unit testbenches merged, target 90% | 1,916 of 1,916 (100.0%) | 716 of 717 (99.9%) |
+| Default | 1,909 of 1,922 (99.3%) | 704 of 717 (98.2%) |
+| Minimal | 1,465 of 1,605 (91.3%) | 475 of 517 (91.9%) |
+| All builds and unit testbenches merged, target 90% | 1,922 of 1,922 (100.0%) | 717 of 717 (100.0%) |
 
 ### Three-node line
 
@@ -367,7 +369,3 @@ is the specification's.
   earlier tree. In the six-core run of an earlier tree, without the held core and beside a full load, it
   reached its time-out at cycle 1,800 of 2,002, and the cause of that slower run was not found. In a run
   beside other loads on the same cores, `line_ring_break_def` took 1,095 s without a held core.
-- One branch of the RTL was not hit by the coverage run of this release: a SYNC load in the clock of the last
-  result of a reported check (`odc_sync_chan`). The discard of every earlier job at an activation has since
-  replaced that branch, and the SYNC unit entries of the coverage subset, run alone, hit every side of it. The
-  full coverage run has not been repeated on that tree.
