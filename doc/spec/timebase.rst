@@ -71,9 +71,10 @@ The increment is the one of clock c+2 from `Increment and trim`_. For a
 datagram commit of ``OFFSET`` the clock c follows from the frame end as the
 table of `Register path accesses`_ gives. The commit of a good frame end
 sampled at edge F is on the path in clock F + 2, one clock later when the frame
-also wrote ``DELAY``, and one clock later again when a byte strobe in the clock
-of the frame end made an access. The time therefore first shows the step in
-clock F + 5, F + 6 or F + 7.
+also wrote ``DELAY``, one clock later again when a byte strobe in the clock of
+the frame end made an access, and one more when a broken spacing lets an access
+of a new frame go ahead of it. The time therefore first shows the step in clock
+F + 5, F + 6 or F + 7, or F + 8 under a broken spacing.
 
 A load always lands, including a load of zero. A step of zero, from the host
 or from the offset, is dropped. The time then advances by the increment alone,
