@@ -1755,6 +1755,20 @@ runs were ``line_jitter_def`` (948 s), ``line_ring_master_def`` (596 s) and
 ``line_ring_break_def`` (591 s, with a held core), and the coverage run of
 ``line_holdover_def`` took 1,382 s after a line build of about 2 minutes.
 
+On commit 6a01371, in a ``.ci/run`` on six cores of that machine beside a
+two-core run on the other two, the targets ended after these wall times:
+``elab`` 947 s and ``lint`` 949 s (queued behind the checks that started
+first), ``formal`` 1,225 s, ``coverage`` 1,384 s, ``mutants`` 1,566 s and
+``test`` 1,642 s, and its processes took 7,541 s of processor time against
+13,361 s for the same kind of run of release 1.2. The line entries took 4,842 s
+of one core each and the other test entries 1,574 s. The longest runs were
+``line_jitter_def`` (1,112 s), ``line_ring_master_def`` (925 s),
+``line_ring_break_def`` (851 s), ``line_holdover_def`` (394 s),
+``line_accuracy_def`` (389 s), ``sync_jitter_def`` (367 s) and
+``line_accuracy_gbe`` (357 s). The coverage builds took 459 s and its entries
+243 s. Every check of a line run stays, so the line runs set the floor of the
+suite's time: about 5,000 s of one core, which two cores share with the rest.
+
 A compiler cache does not shorten the coverage builds. With ccache as
 Verilator's ``OBJCACHE`` and an empty cache, the top-level coverage builds of
 ``no_gbe``, ``no_ring`` and ``no_latch``, made one after another on one core,

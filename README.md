@@ -119,20 +119,21 @@ The test command is `make ci`, and `.ci/run` calls it. The tools and their versi
 
 `make ci` runs its targets side by side in one budget of job slots, one for each core the run may use, and
 pins every check to the core of its slot (Otley-DC verification, section Running the checks). Each figure
-below is a `.ci/run` on a clean clone with an empty HOME on an 8-core machine. The first row is the release
-tree, on all eight cores with no other load. The other rows are earlier trees of this release, restricted to
-some of the cores with `taskset` while other runs used the other cores.
+below is a `.ci/run` on a clean clone with an empty HOME on an 8-core machine, restricted to some of its cores
+with `taskset` while another run used the other cores. Processor time is the user and system time of all
+processes of the run, as `time` counts it.
 
-| Cores | Tree | Wall time | Result |
-|---|---|---|---|
-| 8 | this release (commit 476ec5b, after which only documents changed) | 40 minutes (2,418 s) | every target passed: 478 of 478 tests, 358 of 358 coverage entries, 23 proof tasks and the SYNC placement check, 66 of 66 mutant rows, lint and the structural checks |
-| 5 | an earlier tree of this release | 52 minutes (3,111 s) | every target passed |
-| 6 | an earlier tree of this release, without a held core for the longest test run | 47 minutes (2,821 s) | every target passed but `make test`, in which `line_jitter_def` reached its 1,800 s time-out at cycle 1,800 of 2,002 |
-| 2 | an earlier tree of this release, without a held core, which a run on 2 cores does not use | stopped unfinished after 97 minutes | lint, the structural checks and all proofs passed; 51 of 445 tests (all 13 line runs among them), 168 of 343 coverage entries and 12 of 67 mutant rows had passed, none had failed |
+| Cores | Tree | Wall time | Processor time | Result |
+|---|---|---|---|---|
+| 6 | commit 6a01371 (after which the mutant table, the time base specification and documents changed) | 27 minutes (1,642 s) | 7,541 s | every target passed but `make mutants`, where M25 could not be applied because its line had moved and its text stands three times in the file: 488 of 488 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. With M25's row following its line, `make mutants` alone on commit b0ce47c passed 66 of 66 rows (61 killed, 5 proved equivalent, none waived) in 4 minutes on 6 cores, 495 s of processor time |
+TWOCORE_ROW
 
-All processes of the eight-core run took 12,882 s of processor time (3.6 hours), counted by its control
-group, and those of the five- and six-core runs 13,189 s and 14,450 s. In the eight-core run the mutant table
-gave 61 rows killed by their tests and 5 proved equivalent, none waived, and every cover point was hit.
+A six-core run of release 1.2's tree, beside the same kind of load, took 67 minutes and 13,361 s of
+processor time. Most of the change comes from the coverage run: 36 entries that keep the merged figures
+instead of 358, and a single-node test of the long holdover instead of a line run in Verilator. Its builds
+and entries took 1,804 s and 3,787 s of one core each in that run, and 459 s and 243 s in this one. The rest
+comes from the one-clock forms of the multi-clock assertions, the sequencer proofs on PDR, and the random
+top-level entries on the simulator instead of two Verilator builds.
 
 ### Area and timing
 
@@ -355,17 +356,10 @@ is the specification's.
 - A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
   that time lands in the upstream node's loop difference. The line's master takes it from its own model of
   the frame length, and no forwarding constant covers it.
-- `make ci` takes 3.6 to 4 hours of processor time (12,882 s in the eight-core run of the release tree,
-  13,189 s and 14,450 s in the five- and six-core runs of earlier trees), so on a machine of 2 cores it needs
-  close to two hours at best and misses the limit of two hours for CI: the two-core run of an earlier tree had
-  not finished after 97 minutes, with most of its tests, coverage entries and mutant rows still to run, and
-  was stopped. This is the best figure after two attempts, and the release tree was not run on 2 cores. Most
-  of the time goes to the three-node line runs and to the concurrent assertions, which take about half of
-  every simulation and which the requirements keep for handshakes, invariants and the properties of the
-  proofs. The half-hour aim on 8 cores is missed too: the eight-core run took 40 minutes, and its coverage
-  target, which ends last, waits for job slots behind the other targets' checks.
-- In the eight-core run `line_jitter_def` took 948 s and `line_ring_break_def` 591 s, each with a held core,
-  53% and 33% of the 1,800 s time-out. `line_jitter_def` took 1,275 s on one core in the two-core run of an
-  earlier tree. In the six-core run of an earlier tree, without the held core and beside a full load, it
-  reached its time-out at cycle 1,800 of 2,002, and the cause of that slower run was not found. In a run
-  beside other loads on the same cores, `line_ring_break_def` took 1,095 s without a held core.
+TWOCORE_KNOWN
+- `line_jitter_def` is the longest run of `make ci`: 1,112 s in the six-core run and 1,551 s in the two-core
+  run beside the six-core one. The wall-clock time-out of a test entry was raised from 1,800 s to 3,600 s for
+  it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated time.
+- Joining line runs that share a setup was tried and not taken. Lock, accuracy and ref_rw in one run, and
+  the same at 1 Gb/s, saved about 3% of the simulated cycles, because the setup takes about 8 cycles and a
+  later phase still settles for 50. Both ring runs in one run would take about 2,500 s on one core.
