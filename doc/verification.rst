@@ -1288,9 +1288,10 @@ reasons:
   the other candidates leave unhit. ``line_holdover_def`` was a candidate until
   the top-level entry ``servo_holdover_long_def`` reached the same case (the
   reference lost for 1,000 cycles of 31.25 µs and returning with a step of
-  1 µs). In a run of every candidate with it, the only point that no other
-  entry hit was that cover point bin (``cg_monitor``, the return after a long
-  loss with a step), and the line entry took 2,178 s of the run's 3,787 s.
+  1 µs). In a run of every candidate of release 1.2 on six job slots, the only
+  point that no other entry hit was that cover point bin (``cg_monitor``, the
+  return after a long loss with a step), and the line entry took 2,178 s of
+  the 3,787 s that the entries took.
 
 Exclusions
 ~~~~~~~~~~
@@ -1746,8 +1747,8 @@ checks its operands at the clock edge of a running job only, because as a
 concurrent assertion it formed the masked operands of every source in every
 clock and took about a quarter of a line run.
 
-In a ``.ci/run`` on all eight cores of that machine with no other load, the
-targets ended after these wall times: ``lint`` 922 s and ``elab`` 920 s (each
+In a ``.ci/run`` of release 1.2 on all eight cores of that machine with no
+other load, the targets ended after these wall times: ``lint`` 922 s and ``elab`` 920 s (each
 in one slot, which they wait for behind the checks queued before them),
 ``formal`` 1,391 s, ``mutants`` 1,743 s, ``test`` 1,854 s and ``coverage``
 2,418 s, and its processes took 12,882 s of processor time. The longest test
