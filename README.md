@@ -126,7 +126,7 @@ processes of the run, as `time` counts it.
 | Cores | Tree | Wall time | Processor time | Result |
 |---|---|---|---|---|
 | 6 | commit 6a01371 (after which the mutant table, the time base specification and documents changed) | 27 minutes (1,642 s) | 7,541 s | every target passed but `make mutants`, where M25 could not be applied because its line had moved and its text stands three times in the file: 488 of 488 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. With M25's row following its line, `make mutants` alone on commit b0ce47c passed 66 of 66 rows (61 killed, 5 proved equivalent, none waived) in 4 minutes on 6 cores, 495 s of processor time |
-TWOCORE_ROW
+| 2 | commit d43fe05, before the one-clock forms of the SYNC channel's assertions, the top-level SYNC activation test, the fix of M25's row and the raised time-out | 81 minutes (4,883 s) | 8,743 s | every target passed but `make mutants`, where M25 could not be applied as above: 486 of 486 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. The six-core run and, before it, other simulations used the other six cores for its first 80 minutes |
 
 A six-core run of release 1.2's tree, beside the same kind of load, took 67 minutes and 13,361 s of
 processor time. Most of the change comes from the coverage run: 36 entries that keep the merged figures
@@ -356,9 +356,14 @@ is the specification's.
 - A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
   that time lands in the upstream node's loop difference. The line's master takes it from its own model of
   the frame length, and no forwarding constant covers it.
-TWOCORE_KNOWN
+- `make ci` on two cores misses the aim of 80 minutes by about a minute in the one two-core run of this
+  tree's line of work: 81 minutes on commit d43fe05, beside other runs on the other six cores (see Measured
+  results). The final tree was not run on two cores. Its six-core run took 7,541 s of processor time against
+  8,743 s for the two-core run, so two cores kept busy would need about 63 minutes for it, but that figure is
+  an estimate, not a measurement. Every test, proof task, mutant row and lint and structural check stays, and
+  the line runs alone take about 5,000 s of one core.
 - `line_jitter_def` is the longest run of `make ci`: 1,112 s in the six-core run and 1,551 s in the two-core
-  run beside the six-core one. The wall-clock time-out of a test entry was raised from 1,800 s to 3,600 s for
+  run beside other loads. The wall-clock time-out of a test entry was raised from 1,800 s to 3,600 s for
   it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated time.
 - Joining line runs that share a setup was tried and not taken. Lock, accuracy and ref_rw in one run, and
   the same at 1 Gb/s, saved about 3% of the simulated cycles, because the setup takes about 8 cycles and a
