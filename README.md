@@ -126,7 +126,7 @@ processes of the run, as `time` counts it.
 | Cores | Tree | Wall time | Processor time | Result |
 |---|---|---|---|---|
 | 6 | commit 6a01371 (after which the mutant table, the time base specification and documents changed) | 27 minutes (1,642 s) | 7,541 s | every target passed but `make mutants`, where M25 could not be applied because its line had moved and its text stands three times in the file: 488 of 488 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. With M25's row following its line, `make mutants` alone on commit b0ce47c passed 66 of 66 rows (61 killed, 5 proved equivalent, none waived) in 4 minutes on 6 cores, 495 s of processor time |
-| 2 | commit d43fe05, before the one-clock forms of the SYNC channel's assertions, the top-level SYNC activation test, the fix of M25's row and the raised time-out | 81 minutes (4,883 s) | 8,743 s | every target passed but `make mutants`, where M25 could not be applied as above: 486 of 486 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. The six-core run and, before it, other simulations used the other six cores for its first 80 minutes |
+| 2 | commit d43fe05, before the one-clock forms of the SYNC channel's assertions, the top-level SYNC activation test, the fix of M25's row and the raised time-out | 81 minutes (4,883 s) | 8,743 s | every target passed but `make mutants`, where M25 could not be applied as above: 486 of 486 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. The six-core run and other simulations used the other six cores for most of its time |
 
 A six-core run of release 1.2's tree, beside the same kind of load, took 67 minutes and 13,361 s of
 processor time. Most of the change comes from the coverage run: 36 entries that keep the merged figures
