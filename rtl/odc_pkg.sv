@@ -56,7 +56,7 @@ package odc_pkg;
   localparam int NUM_LATCH_SLOTS = 2 * MAX_LATCH;
 
   // Version reported in the ID register
-  localparam logic [7:0] ODC_VERSION = 8'h12;
+  localparam logic [7:0] ODC_VERSION = 8'h13;
   localparam logic [7:0] ODC_ID_MAGIC = 8'hDC;
 
   // Register byte offsets
@@ -135,6 +135,22 @@ package odc_pkg;
   localparam logic [11:0] REG_LATCH1_FALL_LO = 12'h328;
   localparam logic [11:0] REG_LATCH1_FALL_HI = 12'h32C;
   localparam logic [11:0] REG_LATCH_FRAC = 12'h330;
+  localparam logic [11:0] REG_PTP_CTRL = 12'h400;
+  localparam logic [11:0] REG_PTP_TRIM = 12'h404;
+  localparam logic [11:0] REG_PTP_TIME_LO = 12'h408;
+  localparam logic [11:0] REG_PTP_TIME_HI = 12'h40C;
+  localparam logic [11:0] REG_PTP_TIME_FRAC = 12'h410;
+  localparam logic [11:0] REG_PTP_LOAD_LO = 12'h418;
+  localparam logic [11:0] REG_PTP_LOAD_HI = 12'h41C;
+  localparam logic [11:0] REG_PTP_STEP_LO = 12'h420;
+  localparam logic [11:0] REG_PTP_STEP_HI = 12'h424;
+  localparam logic [11:0] REG_PAIR_STATUS = 12'h440;
+  localparam logic [11:0] REG_PAIR_ARM = 12'h444;
+  localparam logic [11:0] REG_PAIR_SYS_LO = 12'h448;
+  localparam logic [11:0] REG_PAIR_SYS_HI = 12'h44C;
+  localparam logic [11:0] REG_PAIR_PTP_LO = 12'h450;
+  localparam logic [11:0] REG_PAIR_PTP_HI = 12'h454;
+  localparam logic [11:0] REG_PAIR_FRAC = 12'h458;
 
   // Groups of 8 bytes that hold one 64-bit register
   function automatic logic is_reg64(input logic [11:3] group);
@@ -152,6 +168,20 @@ package odc_pkg;
       REG_LATCH1_RISE_LO,
       REG_LATCH1_FALL_LO: is_reg64 = 1'b1;
       default: is_reg64 = 1'b0;
+    endcase
+  endfunction
+
+  // Groups of the PTP domain, with their own staging and snapshot
+  localparam logic [11:7] PTP_BLOCK = REG_PTP_CTRL[11:7];
+
+  function automatic logic is_ptp_reg64(input logic [11:3] group);
+    case ({group, 3'b000})
+      REG_PTP_TIME_LO,
+      REG_PTP_LOAD_LO,
+      REG_PTP_STEP_LO,
+      REG_PAIR_SYS_LO,
+      REG_PAIR_PTP_LO: is_ptp_reg64 = 1'b1;
+      default: is_ptp_reg64 = 1'b0;
     endcase
   endfunction
 
@@ -180,9 +210,10 @@ package odc_pkg;
     SLV_PORT,
     SLV_SYNC,
     SLV_SERVO,
-    SLV_LATCH
+    SLV_LATCH,
+    SLV_PTP
   } slave_e;
-  localparam int NUM_SLAVES = 6;
+  localparam int NUM_SLAVES = 7;
 
   // Control register fields
   typedef struct packed {
@@ -252,9 +283,25 @@ package odc_pkg;
     IRQ_REF_LOST,
     IRQ_STEP,
     IRQ_SPEED,
-    IRQ_LINK
+    IRQ_LINK,
+    IRQ_PAIR
   } irq_e;
-  localparam int NUM_IRQ = 17;
+  localparam int NUM_IRQ = 18;
+
+  // Time pair modes
+  typedef enum logic {
+    PAIR_NOW,
+    PAIR_SYNC0
+  } pair_mode_e;
+
+  // Datagram pair arm, committed by a good frame end
+  typedef struct packed {
+    logic       valid;
+    pair_mode_e mode;
+  } pair_arm_t;
+
+  // Clocks from the commit strobe of a datagram arm to the clock it acts in
+  localparam int PAIR_DG_DELAY = 7;
 
   // Sequencer jobs, one source each
   typedef enum logic [3:0] {
