@@ -297,6 +297,10 @@ module odc_top
   // Step event
   assign irq_event[IRQ_STEP] = time_step;
 
+  // PTP domain, not yet built
+  assign reg_rsp[SLV_PTP] = '0;
+  assign irq_event[IRQ_PAIR] = 1'b0;
+
 `ifndef SYNTHESIS
   // verilator coverage_off
 
