@@ -1,4 +1,5 @@
 rtl/odc_pkg.sv
+rtl/odc_time_counter.sv
 rtl/odc_timebase.sv
 rtl/odc_irq.sv
 rtl/odc_regs.sv

@@ -38,8 +38,8 @@ module odc_cover_timebase (
 
 endmodule
 
-// Attach the carry window points to every time base, in the top level and alone
-bind odc_timebase odc_cover_timebase u_cover (
+// Attach the carry window points to every time counter, in the top level and alone
+bind odc_time_counter odc_cover_timebase u_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_land      (land_r),

@@ -136,24 +136,24 @@ module fv_timebase
   // Relate the pipeline to the reference, so that induction closes
   always_comb begin
     if (!init_r) begin
-      assert (u_dut.ns_hi_inc_r == u_dut.ns_hi_r + 32'd1);
-      assert (u_dut.inc_frac_r == NOMINAL_FRAC + trim_r);
-      assert (u_dut.stage_request_r == (staged_r.load || staged_r.step || staged_r.offset));
-      assert (u_dut.stage_valid == lands(staged_r));
-      assert (u_dut.stage_load_r == staged_r.load);
-      if (u_dut.stage_request_r) begin
-        assert ({u_dut.stage_addend_r[63:32] + {30'b0, u_dut.stage_carry_r},
-                 u_dut.stage_addend_r[31:0]} == addend_of(staged_r));
+      assert (u_dut.u_counter.ns_hi_inc_r == u_dut.u_counter.ns_hi_r + 32'd1);
+      assert (u_dut.u_counter.inc_frac_r == NOMINAL_FRAC + trim_r);
+      assert (u_dut.u_counter.stage_request_r == (staged_r.load || staged_r.step || staged_r.offset));
+      assert (u_dut.u_counter.stage_valid == lands(staged_r));
+      assert (u_dut.u_counter.stage_load_r == staged_r.load);
+      if (u_dut.u_counter.stage_request_r) begin
+        assert ({u_dut.u_counter.stage_addend_r[63:32] + {30'b0, u_dut.u_counter.stage_carry_r},
+                 u_dut.u_counter.stage_addend_r[31:0]} == addend_of(staged_r));
       end
-      assert (u_dut.land_r == lands(landing_r));
-      assert (u_dut.land_load_r == (u_dut.land_r && landing_r.load));
-      if (!u_dut.land_r) assert (u_dut.addend_lo_r == 32'd1);
-      if (u_dut.land_r) begin
-        assert (u_dut.addend_lo_r == addend_of(landing_r) [31:0]);
+      assert (u_dut.u_counter.land_r == lands(landing_r));
+      assert (u_dut.u_counter.land_load_r == (u_dut.u_counter.land_r && landing_r.load));
+      if (!u_dut.u_counter.land_r) assert (u_dut.u_counter.addend_lo_r == 32'd1);
+      if (u_dut.u_counter.land_r) begin
+        assert (u_dut.u_counter.addend_lo_r == addend_of(landing_r) [31:0]);
         if (landing_r.load) begin
-          assert (u_dut.land_hi_r == addend_of(landing_r) [63:32]);
+          assert (u_dut.u_counter.land_hi_r == addend_of(landing_r) [63:32]);
         end else begin
-          assert (u_dut.land_hi_r == u_dut.ns_hi_r + addend_of(landing_r) [63:32]);
+          assert (u_dut.u_counter.land_hi_r == u_dut.u_counter.ns_hi_r + addend_of(landing_r) [63:32]);
         end
       end
     end
@@ -176,11 +176,11 @@ module fv_timebase
   // Reach landings around a wrap of the low word
   always_comb begin
     if (!init_r) begin
-      cover (u_dut.land_r && !u_dut.land_load_r && u_dut.lo_carry);
-      cover (u_dut.stage_valid && !u_dut.stage_load_r && u_dut.lo_carry);
-      cover (step_out && u_dut.lo_carry);
-      cover (u_dut.land_r && u_dut.land_load_r && (u_dut.addend_lo_r == 32'hFFFF_FFFF));
-      cover (u_dut.land_r && (u_dut.addend_lo_r == 32'h0000_0000) && !u_dut.land_load_r);
+      cover (u_dut.u_counter.land_r && !u_dut.u_counter.land_load_r && u_dut.u_counter.lo_carry);
+      cover (u_dut.u_counter.stage_valid && !u_dut.u_counter.stage_load_r && u_dut.u_counter.lo_carry);
+      cover (step_out && u_dut.u_counter.lo_carry);
+      cover (u_dut.u_counter.land_r && u_dut.u_counter.land_load_r && (u_dut.u_counter.addend_lo_r == 32'hFFFF_FFFF));
+      cover (u_dut.u_counter.land_r && (u_dut.u_counter.addend_lo_r == 32'h0000_0000) && !u_dut.u_counter.land_load_r);
     end
   end
 

@@ -13,10 +13,11 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS odc_pkg.sv odc_timebase.sv fv_timebase.sv --top fv_timebase
+read_slang -DSYNTHESIS odc_pkg.sv odc_time_counter.sv odc_timebase.sv fv_timebase.sv --top fv_timebase
 prep -top fv_timebase
 
 [files]
 ../../../rtl/odc_pkg.sv
+../../../rtl/odc_time_counter.sv
 ../../../rtl/odc_timebase.sv
 fv_timebase.sv
