@@ -326,6 +326,11 @@ Build parameters
      - 0
      - Cable redundancy: reversed ports, ``RFWD1`` to ``RFWD3``, link status,
        the circulating check and the stale delay (section `Cable redundancy`_)
+   * - ``PTP_EN``
+     - 1
+     - 0
+     - PTP time domain: PTP counter, time pairs and LATCH inputs in the PTP
+       domain (section `PTP time domain`_)
    * - ``FWD_DEFAULT``
      - 0
      - 0
@@ -393,6 +398,8 @@ Fixed constants
 .. include:: spec/servo.rst
 
 .. include:: spec/latch.rst
+
+.. include:: spec/ptp.rst
 
 Concurrent requests
 -------------------

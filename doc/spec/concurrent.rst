@@ -73,3 +73,12 @@
        clock, an arm, mode change, step or host read against an edge or a
        conversion
      - `LATCH unit`_, subsection Events that meet
+   * - Host and datagram arms of the time pair in one clock, an arm of the
+       side that does not own the pair, a capture against a load or step of
+       either domain, a ``SYNC0`` arm against a rise, an activation or a
+       deactivation, and accesses of the PTP block interleaved with 64-bit
+       accesses of other registers
+     - `PTP time domain`_, subsections Two software stacks, Time pairs, One
+       owner and Steps and STALE
+   * - A LATCH domain write against an edge or a waiting capture
+     - `PTP time domain`_, subsection LATCH inputs in the PTP domain

@@ -182,6 +182,11 @@ that an arm byte sampled at edge n followed by a port-0 start of frame sampled
 at edge n + 1 or n + 2, which aborts the frame, arms the frame that this start
 of frame opens.
 
+With ``PTP_EN`` = 1 and ``PAIR_DG`` set, a byte written at 0x444
+(``PAIR_ARM``) is staged as the frame's pair arm and acts eight clocks after a
+good frame end, without a register-path access (section `PTP time domain`_,
+subsection One owner). With ``PAIR_DG`` clear it counts as an ignored write.
+
 Writes of any other address in a frame are ignored. Each such byte adds one to
 ``DG_IGNORED``, which stops at 65,535, and sets the sticky bit IGNORED.
 

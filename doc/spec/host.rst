@@ -309,6 +309,12 @@ A read-only 64-bit register is staged in the same way, so a low-word write to
 it can displace a pending low word of another register. A reset empties the
 staging and the snapshot.
 
+With ``PTP_EN`` = 1 the 64-bit registers of the PTP block (``PTP_TIME``,
+``PTP_LOAD``, ``PTP_STEP``, ``PAIR_SYS`` and ``PAIR_PTP``) have a staging
+register and a snapshot of their own, which follow the rules above among
+themselves and never touch those of the other 64-bit registers (section `PTP
+time domain`_, subsection Two software stacks).
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -356,8 +362,8 @@ Registers
      - [2:0] ports built (``NUM_PORTS``), [5:4] LATCH inputs built
        (``NUM_LATCH``), [8] SYNC1 built, [9] fine codes built, [10] holdover
        built, [11] loop differences built, [12] gigabit ports built, [13] cable
-       redundancy built, [23:16] version, major in [23:20] and minor in
-       [19:16] (0x12, release 1.2), [31:24] magic number (0xDC)
+       redundancy built, [14] PTP time domain built, [23:16] version, major
+       in [23:20] and minor in [19:16] (0x13, release 1.3), [31:24] magic number (0xDC)
    * - 0x004
      - ``CTRL``
      - RW
@@ -368,12 +374,12 @@ Registers
      - ``IRQ_STATUS``
      - RO, W1C
      - 0
-     - [16:0] one sticky bit per interrupt source
+     - [17:0] one sticky bit per interrupt source
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [16:0] one enable bit per interrupt source
+     - [17:0] one enable bit per interrupt source
    * - 0x020
      - ``SYSTIME_LO``
      - RO
@@ -390,8 +396,8 @@ Registers
      - 0
      - System time fraction, 2^-32 ns, stored at the last ``SYSTIME_LO`` read
 
-Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC12_3F24 in the
-default build and 0xDC12_0001 in the minimal build. ``CTRL`` drives the servo,
+Bits not listed read as zero and ignore writes. ``ID`` reads 0xDC13_7F24 in the
+default build and 0xDC13_0001 in the minimal build. ``CTRL`` drives the servo,
 the monitor and the datagram engine (sections `Drift servo and monitor`_ and
 `Time-datagram engine`_).
 
@@ -414,7 +420,7 @@ A source that the build leaves out has neither a status bit nor an enable
 bit. Both read as zero and ignore writes. These are ``IRQ_SYNC1`` without
 ``SYNC1_EN``, ``IRQ_LATCH0`` and ``IRQ_LATCH_OVERRUN`` with ``NUM_LATCH`` = 0,
 ``IRQ_LATCH1`` with ``NUM_LATCH`` below 2, ``IRQ_SPEED`` without ``GBE_EN`` and
-``IRQ_LINK`` without ``RING_EN``.
+``IRQ_LINK`` without ``RING_EN`` and ``IRQ_PAIR`` without ``PTP_EN``.
 
 .. list-table::
    :header-rows: 1
@@ -474,6 +480,9 @@ bit. Both read as zero and ignore writes. These are ``IRQ_SYNC1`` without
    * - 16
      - ``IRQ_LINK``
      - Port receive latches, a link change on a built port
+   * - 17
+     - ``IRQ_PAIR``
+     - PTP time domain, a time pair taken
 
 The unit sections say exactly when each event is raised. A source of a feature
 that is not built never sets its bit.

@@ -2,7 +2,8 @@ LATCH unit
 ----------
 
 The LATCH unit stamps the rising and falling edges of two input pins against
-system time. Each input has a slot for its rising edges and a slot for its
+system time, or with ``PTP_EN`` = 1 against PTP time for an input that
+``PTP_CTRL`` puts in the PTP domain (section `PTP time domain`_). Each input has a slot for its rising edges and a slot for its
 falling edges, four slots in all. A slot captures the raw time of an edge and
 has the sequencer convert it to a 64-bit nanosecond timestamp with an 8-bit
 fraction (``JOB_LATCH0`` to ``JOB_LATCH3``). In single-event mode a slot keeps
@@ -216,8 +217,13 @@ A timestamp register holds ``ts[71:8]`` and its ``LATCH_FRAC`` byte holds
    * - [15:12]
      - STEPPED
      - RO
-     - Bit 12 + s: a step landed between the edge of the timestamp and its
-       writing
+     - Bit 12 + s: a step of the slot's domain landed between the edge of the
+       timestamp and its writing
+   * - [19:16]
+     - DOMAIN
+     - RO
+     - Bit 16 + s: the timestamp of slot s is PTP time (section `PTP time
+       domain`_). Zero with ``PTP_EN`` = 0
 
 The mode bits are written with byte 0 of ``LATCH_CTRL``, the arm bits with
 byte 1, and NEW and OVERRUN are cleared with byte 0 of ``LATCH_STATUS``. A byte
