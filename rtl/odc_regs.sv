@@ -10,7 +10,8 @@ module odc_regs
     parameter bit HOLDOVER_EN = 1'b1,
     parameter bit LOOP_DIFF_EN = 1'b1,
     parameter bit GBE_EN = 1'b1,
-    parameter bit RING_EN = 1'b1
+    parameter bit RING_EN = 1'b1,
+    parameter bit PTP_EN = 1'b1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -41,6 +42,11 @@ module odc_regs
   localparam int IRQ_PAD_W = WORD_W - NUM_IRQ;
   localparam int CTRL_W = $bits(ctrl_t);
 
+  // Staging and snapshot sets: the main one, and the PTP block's own
+  localparam int NUM_SETS = 2;
+  localparam int SET_MAIN = 0;
+  localparam int SET_PTP = 1;
+
   // Interrupt sources that the build keeps
   localparam logic [NUM_IRQ-1:0] IRQ_BUILT = ~(
       (NUM_IRQ'(!SYNC1_EN) << IRQ_SYNC1) |
@@ -48,13 +54,15 @@ module odc_regs
       (NUM_IRQ'(NUM_LATCH < 2) << IRQ_LATCH1) |
       (NUM_IRQ'(NUM_LATCH < 1) << IRQ_LATCH_OVERRUN) |
       (NUM_IRQ'(!GBE_EN) << IRQ_SPEED) |
-      (NUM_IRQ'(!RING_EN) << IRQ_LINK));
+      (NUM_IRQ'(!RING_EN) << IRQ_LINK) |
+      (NUM_IRQ'(!PTP_EN) << IRQ_PAIR));
 
   // ID register layout
   typedef struct packed {
     logic [7:0] magic;
     logic [7:0] version;
-    logic [1:0] spare_high;
+    logic       spare_high;
+    logic       ptp;
     logic       ring;
     logic       gbe;
     logic       loop_diff;
@@ -70,7 +78,8 @@ module odc_regs
   localparam id_t ID_VALUE = '{
       magic: ODC_ID_MAGIC,
       version: ODC_VERSION,
-      spare_high: '0,
+      spare_high: 1'b0,
+      ptp: PTP_EN,
       ring: RING_EN,
       gbe: GBE_EN,
       loop_diff: LOOP_DIFF_EN,
@@ -106,27 +115,34 @@ module odc_regs
   // APB address decode
   logic       [     GROUP_W-1:0] apb_group;
   logic                          apb_high;
+  logic                          apb_ptp;
+  logic       [    NUM_SETS-1:0] apb_set;
   logic                          apb_reg64;
   logic                          apb_stage;
   logic                          apb_commit;
 
-  // Low-word staging for 64-bit writes
-  logic                          stage_valid_r;
-  logic       [     GROUP_W-1:0] stage_group_r;
-  logic       [      WORD_W-1:0] stage_data_r;
-  logic       [      STRB_W-1:0] stage_strb_r;
+  // Low-word staging for 64-bit writes, one per set
+  logic       [    NUM_SETS-1:0] stage_valid;
+  logic       [    NUM_SETS-1:0] stage_hit;
+  logic       [      WORD_W-1:0] stage_data        [NUM_SETS];
+  logic       [      STRB_W-1:0] stage_strb        [NUM_SETS];
   logic                          stage_match;
+  logic       [      WORD_W-1:0] stage_data_sel;
+  logic       [      STRB_W-1:0] stage_strb_sel;
 
-  // High-word snapshot for 64-bit reads
-  logic                          snap_valid_r;
-  logic       [     GROUP_W-1:0] snap_group_r;
-  logic       [      WORD_W-1:0] snap_data_r;
+  // High-word snapshot for 64-bit reads, one per set
+  logic       [    NUM_SETS-1:0] snap_valid;
+  logic       [    NUM_SETS-1:0] snap_hit;
+  logic       [      WORD_W-1:0] snap_data         [NUM_SETS];
   logic       [      FRAC_W-1:0] frac_snap_r;
   logic                          snap_match;
+  logic       [      WORD_W-1:0] snap_data_sel;
 
   // Access on the path
   logic       [     GROUP_W-1:0] req_group;
   logic                          req_high;
+  logic                          req_ptp;
+  logic       [    NUM_SETS-1:0] req_set;
   logic                          req_reg64;
   logic                          apb_on_path;
   logic                          apb_read;
@@ -156,10 +172,14 @@ module odc_regs
   // Decode the APB address
   assign apb_group = i_paddr[11:3];
   assign apb_high = i_paddr[2];
-  assign apb_reg64 = is_reg64(apb_group);
+  assign apb_ptp = PTP_EN & is_ptp_reg64(apb_group);
+  assign apb_set = {apb_ptp, ~apb_ptp};
+  assign apb_reg64 = is_reg64(apb_group) | apb_ptp;
   assign apb_stage = i_pwrite & apb_reg64 & ~apb_high;
-  assign stage_match = stage_valid_r & (stage_group_r == apb_group);
+  assign stage_match = |(stage_hit & apb_set);
   assign apb_commit = i_pwrite & apb_reg64 & apb_high & stage_match;
+  assign stage_data_sel = apb_ptp ? stage_data[SET_PTP] : stage_data[SET_MAIN];
+  assign stage_strb_sel = apb_ptp ? stage_strb[SET_PTP] : stage_strb[SET_MAIN];
 
   // Build the APB access, a high-word write carrying the staged low word
   always_comb begin
@@ -175,12 +195,12 @@ module odc_regs
     for (int b = 0; b < STRB_W; b++) begin
       pwdata_written[8*b+:8] = i_pstrb[b] ? i_pwdata[8*b+:8] : 8'h00;
     end
-    apb_req.wdata = apb_high ? {pwdata_written, apb_commit ? stage_data_r : {WORD_W{1'b0}}}
+    apb_req.wdata = apb_high ? {pwdata_written, apb_commit ? stage_data_sel : {WORD_W{1'b0}}}
         : {{WORD_W{1'b0}}, pwdata_written};
     if (!apb_high) begin
       apb_req.wstrb = {{STRB_W{1'b0}}, i_pstrb};
     end else if (apb_commit) begin
-      apb_req.wstrb = {i_pstrb, stage_strb_r};
+      apb_req.wstrb = {i_pstrb, stage_strb_sel};
     end else begin
       apb_req.wstrb = {i_pstrb, {STRB_W{1'b0}}};
     end
@@ -229,10 +249,13 @@ module odc_regs
   // Decode the access on the path
   assign req_group = req_r.addr[11:3];
   assign req_high = req_r.addr[2];
-  assign req_reg64 = is_reg64(req_group);
+  assign req_ptp = PTP_EN & is_ptp_reg64(req_group);
+  assign req_set = {req_ptp, ~req_ptp};
+  assign req_reg64 = is_reg64(req_group) | req_ptp;
   assign apb_on_path = state_r == APB_ACCESS;
   assign apb_read = apb_on_path & req_r.rd;
-  assign snap_match = snap_valid_r & (snap_group_r == req_group);
+  assign snap_match = |(snap_hit & req_set);
+  assign snap_data_sel = req_ptp ? snap_data[SET_PTP] : snap_data[SET_MAIN];
 
   // Answer for the registers held here
   // A group read at an unmapped word still returns the group's mapped word.
@@ -285,7 +308,7 @@ module odc_regs
     if (!req_high) begin
       prdata_nxt = rsp_rdata[WORD_W-1:0];
     end else if (snap_match) begin
-      prdata_nxt = snap_data_r;
+      prdata_nxt = snap_data_sel;
     end else begin
       prdata_nxt = rsp_rdata[GROUP_DATA_W-1:WORD_W];
     end
@@ -328,8 +351,6 @@ module odc_regs
       req_r.addr    <= '0;
       req_r.wstrb   <= '0;
       req_r.dg      <= 1'b0;
-      stage_valid_r <= 1'b0;
-      snap_valid_r  <= 1'b0;
       frac_snap_r   <= '0;
       pslverr_r     <= 1'b0;
       ctrl_r        <= '0;
@@ -341,20 +362,6 @@ module odc_regs
       req_r.wstrb <= req_nxt.wstrb;
       req_r.dg    <= req_nxt.dg;
       ctrl_r      <= ctrl_nxt;
-
-      // Stage a low word, consume it with its high word
-      if (apb_issue && apb_stage) begin
-        stage_valid_r <= 1'b1;
-      end else if (apb_issue && apb_commit) begin
-        stage_valid_r <= 1'b0;
-      end
-
-      // Snapshot on a low-word read, release on the matching high-word read
-      if (apb_read && !req_high && req_reg64) begin
-        snap_valid_r <= 1'b1;
-      end else if (apb_read && req_high && snap_match) begin
-        snap_valid_r <= 1'b0;
-      end
 
       if (apb_read && !req_high && req_group == REG_SYSTIME_LO[11:3]) begin
         frac_snap_r <= i_time.frac;
@@ -371,25 +378,78 @@ module odc_regs
 
   // Load the data registers, qualified by the control state
   always_ff @(posedge i_clk) begin
-    if (apb_issue && apb_stage) begin
-      stage_group_r <= apb_group;
-      for (int b = 0; b < STRB_W; b++) begin
-        stage_data_r[8*b+:8] <= i_pstrb[b] ? i_pwdata[8*b+:8] : 8'h00;
-      end
-      stage_strb_r <= i_pstrb;
-    end
-
-    if (apb_read && !req_high && req_reg64) begin
-      snap_group_r <= req_group;
-      snap_data_r  <= rsp_rdata[GROUP_DATA_W-1:WORD_W];
-    end
-
     if (apb_on_path) begin
       prdata_r <= prdata_nxt;
     end
 
     if (req_r.rd && req_r.dg) begin
       dg_rdata_r <= rsp_rdata;
+    end
+  end
+
+  // Keep the staging and snapshot of each set
+  // Each set is touched only by host accesses to its own registers, so the PTP
+  // stack and the DC driver cannot tear each other's 64-bit accesses.
+  for (genvar s = 0; s < NUM_SETS; s++) begin : g_set
+    if (s == SET_MAIN || PTP_EN) begin : g_built
+      logic               stage_valid_r;
+      logic [GROUP_W-1:0] stage_group_r;
+      logic [ WORD_W-1:0] stage_data_r;
+      logic [ STRB_W-1:0] stage_strb_r;
+      logic               snap_valid_r;
+      logic [GROUP_W-1:0] snap_group_r;
+      logic [ WORD_W-1:0] snap_data_r;
+
+      // Stage a low word, consume it with its high word
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          stage_valid_r <= 1'b0;
+          snap_valid_r  <= 1'b0;
+        end else begin
+          if (apb_issue && apb_stage && apb_set[s]) begin
+            stage_valid_r <= 1'b1;
+          end else if (apb_issue && apb_commit && apb_set[s]) begin
+            stage_valid_r <= 1'b0;
+          end
+
+          // Snapshot on a low-word read, release on the matching high-word read
+          if (apb_read && !req_high && req_reg64 && req_set[s]) begin
+            snap_valid_r <= 1'b1;
+          end else if (apb_read && req_high && snap_match && req_set[s]) begin
+            snap_valid_r <= 1'b0;
+          end
+        end
+      end
+
+      // Load the data registers, qualified by the valid flags
+      always_ff @(posedge i_clk) begin
+        if (apb_issue && apb_stage && apb_set[s]) begin
+          stage_group_r <= apb_group;
+          stage_data_r  <= pwdata_written;
+          stage_strb_r  <= i_pstrb;
+        end
+
+        if (apb_read && !req_high && req_reg64 && req_set[s]) begin
+          snap_group_r <= req_group;
+          snap_data_r  <= rsp_rdata[GROUP_DATA_W-1:WORD_W];
+        end
+      end
+
+      assign stage_valid[s] = stage_valid_r;
+      assign stage_hit[s]   = stage_valid_r & (stage_group_r == apb_group);
+      assign stage_data[s]  = stage_data_r;
+      assign stage_strb[s]  = stage_strb_r;
+      assign snap_valid[s]  = snap_valid_r;
+      assign snap_hit[s]    = snap_valid_r & (snap_group_r == req_group);
+      assign snap_data[s]   = snap_data_r;
+    end else begin : g_removed
+      assign stage_valid[s] = 1'b0;
+      assign stage_hit[s]   = 1'b0;
+      assign stage_data[s]  = '0;
+      assign stage_strb[s]  = '0;
+      assign snap_valid[s]  = 1'b0;
+      assign snap_hit[s]    = 1'b0;
+      assign snap_data[s]   = '0;
     end
   end
 
@@ -554,6 +614,84 @@ module odc_regs
     if (sva_reset_r || sva_reset2_r) a_no_pready_after_reset : assert (!o_pready);
 
     if (i_rst_n && o_pready) a_pslverr_unmapped : assert (o_pslverr == sva_unmapped_r);
+  end
+
+  // Staging and snapshot of each set against a model of the specification's
+  // rules, kept from the host accesses on the path. A staged low write is the
+  // access phase with neither rd nor wr. The set of a group comes from the
+  // package, so an access of one set that disturbs the other set fails here.
+  logic [NUM_SETS-1:0] sva_set_of_req;
+  logic                sva_host_access;
+  logic                sva_req64;
+
+  assign sva_req64 = is_reg64(req_group) || (PTP_EN && is_ptp_reg64(req_group));
+  assign sva_set_of_req = (PTP_EN && is_ptp_reg64(req_group)) ? NUM_SETS'(1) << SET_PTP :
+      NUM_SETS'(1) << SET_MAIN;
+  assign sva_host_access = i_rst_n && state_r == APB_ACCESS;
+
+  for (genvar s = 0; s < NUM_SETS; s++) begin : g_sva_set
+    logic               sva_stage_valid_r;
+    logic [GROUP_W-1:0] sva_stage_group_r;
+    logic [ WORD_W-1:0] sva_stage_data_r;
+    logic [ STRB_W-1:0] sva_stage_strb_r;
+    logic               sva_snap_valid_r;
+    logic [GROUP_W-1:0] sva_snap_group_r;
+    logic [ WORD_W-1:0] sva_snap_data_r;
+    logic               sva_snap_due_r;
+    logic [ WORD_W-1:0] sva_snap_want_r;
+
+    always @(posedge i_clk) begin
+      sva_snap_due_r <= 1'b0;
+      if (!i_rst_n) begin
+        sva_stage_valid_r <= 1'b0;
+        sva_snap_valid_r  <= 1'b0;
+      end else begin
+        if (sva_snap_due_r) a_snap_read : assert (o_prdata == sva_snap_want_r);
+
+        // A removed set keeps nothing
+        if (s != SET_MAIN && !PTP_EN)
+          a_set_removed : assert (!stage_valid[s] && !snap_valid[s]);
+        else a_set_flags : assert (stage_valid[s] == sva_stage_valid_r &&
+                                   snap_valid[s] == sva_snap_valid_r);
+
+        if (sva_host_access && sva_req64 && sva_set_of_req[s]) begin
+          // Stage a low write, or check the high write against the staging
+          if (!req_r.rd && !req_r.wr && !req_high) begin
+            sva_stage_valid_r <= 1'b1;
+            sva_stage_group_r <= req_group;
+            sva_stage_data_r  <= req_r.wdata[WORD_W-1:0];
+            sva_stage_strb_r  <= req_r.wstrb[STRB_W-1:0];
+          end
+          if (req_r.wr && req_high) begin
+            if (sva_stage_valid_r && sva_stage_group_r == req_group) begin
+              a_commit_staged :
+              assert (req_r.wstrb[STRB_W-1:0] == sva_stage_strb_r &&
+                      req_r.wdata[WORD_W-1:0] == sva_stage_data_r);
+              sva_stage_valid_r <= 1'b0;
+            end else begin
+              a_commit_alone : assert (req_r.wstrb[STRB_W-1:0] == '0);
+            end
+          end
+          a_low_write_held : assert (!(req_r.wr && !req_high));
+
+          // Take a snapshot at a low read, return and release it at the high read
+          if (req_r.rd && !req_high) begin
+            sva_snap_valid_r <= 1'b1;
+            sva_snap_group_r <= req_group;
+            sva_snap_data_r  <= rsp_rdata[GROUP_DATA_W-1:WORD_W];
+          end
+          if (req_r.rd && req_high) begin
+            sva_snap_due_r <= 1'b1;
+            if (sva_snap_valid_r && sva_snap_group_r == req_group) begin
+              sva_snap_want_r  <= sva_snap_data_r;
+              sva_snap_valid_r <= 1'b0;
+            end else begin
+              sva_snap_want_r <= rsp_rdata[GROUP_DATA_W-1:WORD_W];
+            end
+          end
+        end
+      end
+    end
   end
   // verilator coverage_on
 `endif
