@@ -5,6 +5,7 @@ module odc_dgram
 #(
     parameter  bit GBE_EN       = 1'b1,
     parameter  bit RING_EN      = 1'b1,
+    parameter  bit PTP_EN       = 1'b1,
     localparam int DG_ADDR_W    = 12,
     localparam int BYTE_W       = 8,
     localparam int WORD_W       = 32,
@@ -43,7 +44,9 @@ module odc_dgram
     output logic                         o_tdiff_valid,
     output logic      [      WORD_W-1:0] o_tdiff,
     output logic                         o_irq_tdiff,
-    output logic                         o_irq_err
+    output logic                         o_irq_err,
+    input  logic                         i_pair_dg,
+    output pair_arm_t                    o_pair_arm
 );
 
   // Bytes, words and lanes
@@ -188,6 +191,7 @@ module odc_dgram
   logic                           is_offset;
   logic                           is_ring;
   logic                           is_arm;
+  logic                           is_pair_arm;
   logic                           rd_time;
   logic                           rd_snap_new;
   logic                           rd_snap_old;
@@ -196,6 +200,7 @@ module odc_dgram
   logic                           wr_offset;
   logic                           wr_ring;
   logic                           wr_arm;
+  logic                           wr_pair_arm;
   logic                           wr_ignored;
 
   // Path accesses of a new frame dropped while commits wait
@@ -275,6 +280,7 @@ module odc_dgram
   assign is_offset = byte_group == GROUP_OFFSET;
   assign is_ring = RING_EN && i_dg_addr[ADDR_MSB:WORD_LSB] == REG_RING[ADDR_MSB:WORD_LSB];
   assign is_arm = i_dg_addr[ADDR_MSB:WORD_LSB] == REG_RX_ARM[ADDR_MSB:WORD_LSB];
+  assign is_pair_arm = PTP_EN && i_pair_dg && i_dg_addr == REG_PAIR_ARM;
   assign rd_time = byte_rd && is_time;
   assign rd_snap_old = byte_rd && !is_time && snap_valid_r && snap_group_r == byte_group;
   assign rd_snap_new = byte_rd && !is_time && !rd_snap_old;
@@ -283,7 +289,9 @@ module odc_dgram
   assign wr_offset = byte_wr && is_offset;
   assign wr_ring = byte_wr && is_ring;
   assign wr_arm = byte_wr && is_arm;
-  assign wr_ignored = byte_wr && !is_time && !is_delay && !is_offset && !is_ring && !is_arm;
+  assign wr_pair_arm = byte_wr && is_pair_arm;
+  assign wr_ignored = byte_wr && !is_time && !is_delay && !is_offset && !is_ring && !is_arm &&
+                      !is_pair_arm;
   assign rd_group = rd_snap_new && !access_drop;
   assign arm_forward = wr_arm && !access_drop;
 
@@ -583,6 +591,44 @@ module odc_dgram
     assign circ_differs = 1'b0;
     assign ring_speed_differs = 1'b0;
     assign delay_stale = 1'b0;
+  end
+
+  // Pair arm, staged like OFFSET and given to the pair unit at a good frame end.
+  // It makes no path access, so it never waits behind the commits.
+  if (PTP_EN) begin : g_pair
+    logic       arm_staged_r;
+    pair_mode_e arm_mode_r;
+    pair_arm_t  pair_arm_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        arm_staged_r <= 1'b0;
+        pair_arm_r   <= '0;
+      end else begin
+        // Commit with a byte of the frame-end clock
+        pair_arm_r.valid <= end_good && (arm_staged_r || wr_pair_arm);
+        pair_arm_r.mode  <= wr_pair_arm ? pair_mode_e'(i_dg_wdata[0]) : arm_mode_r;
+
+        // Drop the arm at every frame end and start of frame
+        if (end_take || sof_take) begin
+          arm_staged_r <= 1'b0;
+        end else if (wr_pair_arm) begin
+          arm_staged_r <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_pair_arm) begin
+        arm_mode_r <= pair_mode_e'(i_dg_wdata[0]);
+      end
+    end
+
+    assign o_pair_arm = pair_arm_r;
+  end else begin : g_no_pair
+    logic unused_pair;
+    assign unused_pair = i_pair_dg || wr_pair_arm;
+    assign o_pair_arm  = '0;
   end
 
   // Owned registers
@@ -901,6 +947,39 @@ module odc_dgram
       if (sva_ring_byte_r)
         a_ring_byte :
         assert (ignored_r == sva_ignored_want && (RING_EN || status_r[ST_IGNORED]));
+    end
+  end
+
+  // Pair arm against a model of the staging: the last byte at PAIR_ARM of an
+  // open frame while datagrams own the pair, dropped at every frame end and
+  // start of frame, given out in the clock after a good frame end and only then
+  logic       sva_pair_byte;
+  logic       sva_pair_staged_r;
+  logic       sva_pair_mode_r;
+  logic       sva_pair_due_r;
+  logic       sva_pair_want_mode_r;
+
+  assign sva_pair_byte = PTP_EN && i_dg_valid && i_dg_write && frame_open_r && i_pair_dg &&
+      i_dg_addr == REG_PAIR_ARM;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_pair_staged_r <= 1'b0;
+      sva_pair_due_r    <= 1'b0;
+    end else begin
+      if (sva_pair_due_r) begin
+        a_pair_arm_good_end :
+        assert (o_pair_arm.valid && o_pair_arm.mode == pair_mode_e'(sva_pair_want_mode_r));
+      end else begin
+        a_pair_arm_only_good_end : assert (!o_pair_arm.valid);
+      end
+
+      sva_pair_due_r <= i_dg_frame_end && i_dg_frame_ok && frame_open_r && !i_sof &&
+          (sva_pair_staged_r || sva_pair_byte);
+      sva_pair_want_mode_r <= sva_pair_byte ? i_dg_wdata[0] : sva_pair_mode_r;
+      if (sva_pair_byte) sva_pair_mode_r <= i_dg_wdata[0];
+      if (i_sof || (i_dg_frame_end && frame_open_r)) sva_pair_staged_r <= 1'b0;
+      else if (sva_pair_byte) sva_pair_staged_r <= 1'b1;
     end
   end
 
