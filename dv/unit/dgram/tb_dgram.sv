@@ -2,7 +2,8 @@
 
 module tb_dgram #(
     parameter bit GBE_EN  = 1'b1,
-    parameter bit RING_EN = 1'b1
+    parameter bit RING_EN = 1'b1,
+    parameter bit PTP_EN  = 1'b1
 );
   import odc_pkg::*;
 
@@ -46,10 +47,13 @@ module tb_dgram #(
   logic      [31:0] tdiff;
   logic             irq_tdiff;
   logic             irq_err;
+  logic             pair_dg;
+  pair_arm_t        pair_arm;
 
   odc_dgram #(
       .GBE_EN (GBE_EN),
-      .RING_EN(RING_EN)
+      .RING_EN(RING_EN),
+      .PTP_EN (PTP_EN)
   ) dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -84,7 +88,9 @@ module tb_dgram #(
       .o_tdiff_valid  (tdiff_valid),
       .o_tdiff        (tdiff),
       .o_irq_tdiff    (irq_tdiff),
-      .o_irq_err      (irq_err)
+      .o_irq_err      (irq_err),
+      .i_pair_dg      (pair_dg),
+      .o_pair_arm     (pair_arm)
   );
 
   // Results
@@ -1278,6 +1284,186 @@ module tb_dgram #(
   endtask
 
   // Test sequence
+  // Log every pair arm with its clock
+  longint     pair_cycle[$];
+  pair_mode_e pair_mode [$];
+  always @(posedge i_clk) begin
+    if (i_rst_n && pair_arm.valid) begin
+      pair_cycle.push_back(cycle);
+      pair_mode.push_back(pair_arm.mode);
+    end
+  end
+
+  // Ignored-write count and IGNORED bit as the host reads them
+  task automatic read_ignored(output int count, output bit flag);
+    logic [63:0] data;
+    host_read(REG_DG_STATUS, data);
+    count = int'(data[47:32]);
+    flag  = data[7];
+  endtask
+
+  // Clear the ignored-write count and the status
+  task automatic clear_ignored();
+    host_write(REG_DG_IGNORED, 64'h0, 8'hF0);
+    host_write(REG_DG_STATUS, 64'hFF, 8'h03);
+  endtask
+
+  // One frame with the given PAIR_ARM bytes and end; WANT_ARM and WANT_MODE are the
+  // arm that the frame must give out in the clock after its end, and WANT_IGNORED
+  // the number of its bytes that must be counted
+  task automatic pair_frame(input string what, input int bytes, input logic [11:0] addrs[4],
+                            input logic [7:0] values[4], input bit owners[4], input bit ok,
+                            input bit end_byte, input bit want_arm, input pair_mode_e want_mode,
+                            input int want_ignored);
+    longint end_cycle;
+    longint frame_start;
+    int count;
+    bit flag;
+
+    $display("  %s", what);
+    clear_ignored();
+    pair_cycle.delete();
+    pair_mode.delete();
+    frame_start = cycle;
+    start_frame();
+    idle(45);
+    for (int i = 0; i < bytes - int'(end_byte); i++) begin
+      pair_dg = owners[i];
+      byte_slot(addrs[i], 1'b0, 1'b1, values[i], 8'h00, 2);
+    end
+    pair_dg = 1'b0;
+    idle(45);
+    if (end_byte) begin
+      pair_dg = owners[bytes-1];
+      end_frame_with_byte(ok, addrs[bytes-1], 1'b0, 1'b1, values[bytes-1], 8'h00, end_cycle);
+      pair_dg = 1'b0;
+    end else begin
+      end_frame_at(ok, end_cycle);
+    end
+    idle(50);
+
+    check(pair_cycle.size() == int'(want_arm), $sformatf(
+          "%s: %0d arms given out, expected %0d", what, pair_cycle.size(), want_arm));
+    if (want_arm && pair_cycle.size() == 1) begin
+      check(pair_cycle[0] == end_cycle + 1 && pair_mode[0] == want_mode, $sformatf(
+            "%s: arm %0d clocks after the frame end with mode %s, expected 1 and %s",
+            what, pair_cycle[0] - end_cycle, pair_mode[0].name(), want_mode.name()));
+    end
+    check(accesses_since(frame_start) == 0, $sformatf(
+          "%s: %0d register path accesses, expected none", what, accesses_since(frame_start)));
+    read_ignored(count, flag);
+    check(count == want_ignored && flag == (want_ignored != 0), $sformatf(
+          "%s: DG_IGNORED %0d and IGNORED %0d, expected %0d", what, count, flag, want_ignored));
+  endtask
+
+  // Pair arm staging: bit 0 of a byte at PAIR_ARM while datagrams own the pair,
+  // the last one of the frame, given out only at a good frame end
+  task automatic pair_arm_tests();
+    logic [11:0] addrs [4];
+    logic [ 7:0] values[4];
+    bit          owners[4];
+    bit          built;
+    longint      end_cycle;
+    longint      delay_at;
+    longint      offset_at;
+
+    $display("test: pair arm staging (PTP_EN %0d)", PTP_EN);
+    built = PTP_EN;
+
+    addrs  = '{REG_PAIR_ARM, REG_PAIR_ARM, REG_PAIR_ARM, REG_PAIR_ARM};
+    owners = '{1'b1, 1'b1, 1'b1, 1'b1};
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("SYNC0 arm, good end", 1, addrs, values, owners, 1'b1, 1'b0, built, PAIR_SYNC0,
+               built ? 0 : 1);
+    values = '{8'h00, 8'h00, 8'h00, 8'h00};
+    pair_frame("NOW arm, good end", 1, addrs, values, owners, 1'b1, 1'b0, built, PAIR_NOW,
+               built ? 0 : 1);
+    values = '{8'h01, 8'hFE, 8'h00, 8'h00};
+    pair_frame("a later byte replaces the mode, bits 7:1 ignored", 2, addrs, values, owners, 1'b1,
+               1'b0, built, PAIR_NOW, built ? 0 : 2);
+    values = '{8'h00, 8'h01, 8'h00, 8'h00};
+    pair_frame("NOW then SYNC0", 2, addrs, values, owners, 1'b1, 1'b0, built, PAIR_SYNC0,
+               built ? 0 : 2);
+
+    // Bad end and abort discard the arm, and a later good frame does not bring it back
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("bad frame end", 1, addrs, values, owners, 1'b0, 1'b0, 1'b0, PAIR_NOW,
+               built ? 0 : 1);
+    pair_frame("good frame after the bad one, no arm byte", 0, addrs, values, owners, 1'b1, 1'b0,
+               1'b0, PAIR_NOW, 0);
+
+    $display("  abort");
+    clear_ignored();
+    pair_cycle.delete();
+    start_frame();
+    idle(45);
+    pair_dg = 1'b1;
+    byte_slot(REG_PAIR_ARM, 1'b0, 1'b1, 8'h01, 8'h00);
+    pair_dg = 1'b0;
+    idle(45);
+    start_frame();
+    idle(45);
+    end_frame_at(1'b1, end_cycle);
+    idle(50);
+    check(pair_cycle.size() == 0, $sformatf("abort: %0d arms given out, expected none",
+                                            pair_cycle.size()));
+
+    // Byte in the clock of the frame end belongs to the frame
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("byte in the frame-end clock, good end", 1, addrs, values, owners, 1'b1, 1'b1, built,
+               PAIR_SYNC0, built ? 0 : 1);
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("byte in the frame-end clock replaces the staged mode", 2, addrs, values, owners,
+               1'b1, 1'b1, built, PAIR_NOW, built ? 0 : 2);
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("byte in the frame-end clock, bad end", 1, addrs, values, owners, 1'b0, 1'b1, 1'b0,
+               PAIR_NOW, built ? 0 : 1);
+
+    // Owner in the clock of the strobe decides
+    owners = '{1'b0, 1'b0, 1'b0, 1'b0};
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("host owns the pair", 1, addrs, values, owners, 1'b1, 1'b0, 1'b0, PAIR_NOW, 1);
+    pair_frame("host owns the pair, byte in the frame-end clock", 1, addrs, values, owners, 1'b1,
+               1'b1, 1'b0, PAIR_NOW, 1);
+    owners = '{1'b1, 1'b0, 1'b0, 1'b0};
+    values = '{8'h01, 8'h00, 8'h00, 8'h00};
+    pair_frame("owner changes after the arm byte", 2, addrs, values, owners, 1'b1, 1'b0, built,
+               PAIR_SYNC0, built ? 1 : 2);
+
+    // Other bytes of the word and the other PTP registers are ignored and counted
+    owners = '{1'b1, 1'b1, 1'b1, 1'b1};
+    addrs  = '{12'(REG_PAIR_ARM + 1), 12'(REG_PAIR_ARM + 2), 12'(REG_PAIR_ARM + 3), REG_PAIR_STATUS};
+    values = '{8'h01, 8'h01, 8'h01, 8'h01};
+    pair_frame("bytes 1 to 3 of PAIR_ARM and PAIR_STATUS", 4, addrs, values, owners, 1'b1, 1'b0,
+               1'b0, PAIR_NOW, 4);
+    addrs  = '{REG_PTP_CTRL, REG_PTP_TRIM, REG_PTP_LOAD_HI, 12'(REG_PTP_STEP_HI + 3)};
+    pair_frame("PTP_CTRL, PTP_TRIM, PTP_LOAD and PTP_STEP", 4, addrs, values, owners, 1'b1, 1'b0,
+               1'b0, PAIR_NOW, 4);
+
+    // The arm leaves the commit clocks of DELAY and OFFSET as they are
+    $display("  arm beside DELAY and OFFSET");
+    pair_cycle.delete();
+    pair_mode.delete();
+    start_frame();
+    idle(45);
+    byte_slot(REG_DELAY, 1'b0, 1'b1, delay_mirror[7:0], 8'h00);
+    byte_slot(REG_OFFSET_LO, 1'b0, 1'b1, 8'h00, 8'h00);
+    pair_dg = 1'b1;
+    byte_slot(REG_PAIR_ARM, 1'b0, 1'b1, 8'h01, 8'h00);
+    pair_dg = 1'b0;
+    idle(45);
+    end_frame_at(1'b1, end_cycle);
+    idle(50);
+    delay_at  = access_at(REG_DELAY, end_cycle);
+    offset_at = access_at(REG_OFFSET_LO, end_cycle);
+    check(delay_at == 1 && offset_at == 2, $sformatf(
+          "DELAY and OFFSET compete %0d and %0d clocks after the frame end, expected 1 and 2",
+          delay_at, offset_at));
+    check(pair_cycle.size() == int'(built) && (!built || pair_cycle[0] == end_cycle + 1),
+          "arm given out beside the commits in the clock after the frame end");
+    clear_ignored();
+  endtask
+
   initial begin
     logic [63:0] data;
     logic [63:0] written;
@@ -1304,6 +1490,7 @@ module tb_dgram #(
     arm_start = 1'b0;
     ctrl = '0;
     step = 1'b0;
+    pair_dg = 1'b0;
     host_req = '0;
     $display("tb_dgram: start");
 
@@ -1315,6 +1502,7 @@ module tb_dgram #(
       if (only_test == "commit_after_early_sof") commit_after_early_sof();
       else if (only_test == "commit_wait_new_frame") commit_wait_new_frame();
       else if (only_test == "commit_bound_stream") commit_bound_stream();
+      else if (only_test == "pair_arm") pair_arm_tests();
       else begin
         failed++;
         $display("unknown test %s", only_test);
@@ -2278,6 +2466,10 @@ module tb_dgram #(
       check(m_probes > 1000 && (m_stale_probes > 100 || !RING_EN), $sformatf(
             "DG_STATUS compared in %0d clocks, %0d with the flag set", m_probes, m_stale_probes));
     end
+    idle(20);
+
+    quiet_reset();
+    pair_arm_tests();
     idle(20);
 
 `ifdef ODC_SPACING_ERRORS
