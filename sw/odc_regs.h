@@ -79,11 +79,30 @@
 #define ODC_REG_LATCH1_FALL_LO   0x328u
 #define ODC_REG_LATCH1_FALL_HI   0x32Cu
 #define ODC_REG_LATCH_FRAC       0x330u
+#define ODC_REG_PTP_CTRL         0x400u
+#define ODC_REG_PTP_TRIM         0x404u
+#define ODC_REG_PTP_TIME_LO      0x408u
+#define ODC_REG_PTP_TIME_HI      0x40Cu
+#define ODC_REG_PTP_TIME_FRAC    0x410u
+#define ODC_REG_PTP_LOAD_LO      0x418u
+#define ODC_REG_PTP_LOAD_HI      0x41Cu
+#define ODC_REG_PTP_STEP_LO      0x420u
+#define ODC_REG_PTP_STEP_HI      0x424u
+#define ODC_REG_PAIR_STATUS      0x440u
+#define ODC_REG_PAIR_ARM         0x444u
+#define ODC_REG_PAIR_SYS_LO      0x448u
+#define ODC_REG_PAIR_SYS_HI      0x44Cu
+#define ODC_REG_PAIR_PTP_LO      0x450u
+#define ODC_REG_PAIR_PTP_HI      0x454u
+#define ODC_REG_PAIR_FRAC        0x458u
 
 /*
  * A 64-bit register is read low word first, which snapshots the high word, and
  * written low word first, which stages it until the high-word write.
  * LOAD and STEP are write-only commands that act on the high-word write.
+ * The 64-bit registers of the PTP block (0x400 to 0x45F) have a staging
+ * register and a snapshot of their own, so the PTP stack and the DC driver
+ * can interleave their 64-bit accesses.
  * TRIM is the applied trim, signed, in 2^-32 ns per clock.
  * DELAY, TIME_DIFF, LOOPk, FWDk and RFWDk hold {ns[23:0], frac[7:0]} in 2^-8 ns,
  * TIME_DIFF and LOOPk signed. Out of range they saturate to these values.
@@ -102,12 +121,13 @@
 #define ODC_ID_LOOP_DIFF         0x00000800u
 #define ODC_ID_GBE               0x00001000u
 #define ODC_ID_RING              0x00002000u
+#define ODC_ID_PTP               0x00004000u
 #define ODC_ID_VERSION_SHIFT     16u
 #define ODC_ID_VERSION_MASK      0x00FF0000u
 #define ODC_ID_MAGIC_SHIFT       24u
 #define ODC_ID_MAGIC_MASK        0xFF000000u
 #define ODC_ID_MAGIC             0xDCu
-#define ODC_ID_VERSION           0x12u
+#define ODC_ID_VERSION           0x13u
 
 /* CTRL */
 #define ODC_CTRL_SERVO_EN        0x00000001u
@@ -131,7 +151,8 @@
 #define ODC_IRQ_STEP             (1u << 14)
 #define ODC_IRQ_SPEED            (1u << 15)
 #define ODC_IRQ_LINK             (1u << 16)
-#define ODC_IRQ_ALL              0x0001FFFFu
+#define ODC_IRQ_PAIR             (1u << 17)
+#define ODC_IRQ_ALL              0x0003FFFFu
 
 /* DG_STATUS */
 #define ODC_DG_NOT_READY         0x00000001u
@@ -296,13 +317,43 @@
 #define ODC_LATCH_ARMED_MASK     0x00000F00u
 #define ODC_LATCH_STEPPED_SHIFT  12u
 #define ODC_LATCH_STEPPED_MASK   0x0000F000u
+#define ODC_LATCH_DOMAIN_SHIFT   16u
+#define ODC_LATCH_DOMAIN_MASK    0x000F0000u
+#define ODC_LATCH_DOMAIN(slot)   (1u << (16u + (slot)))
 #define ODC_LATCH_SLOT(input, falling) (2u * (input) + (falling))
 
 /* LATCH_FRAC, one 8-bit fraction per slot */
 #define ODC_LATCH_FRAC_SHIFT(slot) (8u * (slot))
 #define ODC_LATCH_FRAC_MASK      0xFFu
 
-/* Reset values other than zero */
+/* PTP_CTRL, the LATCH domain bits written with byte 0 and PAIR_DG with byte 1 */
+#define ODC_PTP_LATCH0_PTP       0x00000001u
+#define ODC_PTP_LATCH1_PTP       0x00000002u
+#define ODC_PTP_LATCH_PTP(input) (1u << (input))
+#define ODC_PTP_PAIR_DG          0x00000100u
+
+/* PTP_TRIM, signed in 2^-32 ns per clock, saturated to this bound on write */
+#define ODC_PTP_TRIM_MAX         4026531
+#define ODC_PTP_TRIM_MIN         (-4026531)
+
+/* PAIR_STATUS; MODE and TRIGGER take the PAIR_MODE values */
+#define ODC_PAIR_ARMED           0x00000001u
+#define ODC_PAIR_VALID           0x00000002u
+#define ODC_PAIR_STALE           0x00000004u
+#define ODC_PAIR_MODE            0x00000008u
+#define ODC_PAIR_TRIGGER         0x00000010u
+
+/* PAIR_ARM, a write of byte 0 arms */
+#define ODC_PAIR_ARM_MODE_MASK   0x00000001u
+#define ODC_PAIR_MODE_NOW        0u
+#define ODC_PAIR_MODE_SYNC0      1u
+
+/* PAIR_FRAC, 8-bit fractions in 2^-8 ns */
+#define ODC_PAIR_FRAC_SYS_SHIFT  0u
+#define ODC_PAIR_FRAC_PTP_SHIFT  8u
+#define ODC_PAIR_FRAC_MASK       0xFFu
+
+/* Reset values other than zero; every register of the PTP block resets to zero */
 #define ODC_TRIM_CLAMP_RESET       4026531u
 #define ODC_SLEW_ACQ_RESET         161000u
 #define ODC_SLEW_TRACK_RESET       8000u
