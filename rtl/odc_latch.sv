@@ -4,7 +4,8 @@ module odc_latch
   import odc_pkg::*;
 #(
     parameter int NUM_LATCH = 2,
-    parameter bit FINE_EN   = 1'b1
+    parameter bit FINE_EN   = 1'b1,
+    parameter bit PTP_EN    = 1'b1
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -12,6 +13,9 @@ module odc_latch
     input  logic      [      MAX_LATCH-1:0][CODE_W-1:0] i_latch_fine,
     input  systime_t                                    i_time,
     input  logic                                        i_step,
+    input  systime_t                                    i_ptp_time,
+    input  logic                                        i_ptp_step,
+    input  logic      [      MAX_LATCH-1:0]             i_latch_ptp,
     input  reg_req_t                                    i_reg_req,
     output reg_rsp_t                                    o_reg_rsp,
     output logic      [NUM_LATCH_SLOTS-1:0]             o_seq_req,
@@ -48,6 +52,7 @@ module odc_latch
   localparam int ST_OVERRUN = 4;
   localparam int ST_ARMED = 8;
   localparam int ST_STEPPED = 12;
+  localparam int ST_DOMAIN = 16;
 
   // Input and slot state, zero for an input that is not built
   logic [MAX_LATCH-1:0]           level;
@@ -61,6 +66,8 @@ module odc_latch
   logic [    SLOTS-1:0]           fresh;
   logic [    SLOTS-1:0]           overrun;
   logic [    SLOTS-1:0]           stepped;
+  logic [    SLOTS-1:0]           slot_domain;
+  logic [    SLOTS-1:0]           domain;
   logic                           irq_overrun_r;
 
   // Register access decode
@@ -115,6 +122,9 @@ module odc_latch
       logic              take;
       logic              capture;
       logic              use_arm;
+      logic              edge_ptp;
+      logic              held_ptp;
+      logic              step_now;
       logic              armed_r;
       logic              req_r;
       logic              conv_r;
@@ -136,6 +146,64 @@ module odc_latch
       assign capture = take && !busy;
       assign use_arm = take && !cont[IN];
 
+      // Keep the domain of the capture with its raw time
+      if (PTP_EN) begin : g_domain
+        logic domain_r;
+        logic ts_domain_r;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            domain_r    <= 1'b0;
+            ts_domain_r <= 1'b0;
+          end else begin
+            if (capture) domain_r <= i_latch_ptp[IN];
+            if (land) ts_domain_r <= domain_r;
+          end
+        end
+
+        assign edge_ptp  = i_latch_ptp[IN];
+        assign held_ptp  = domain_r;
+        assign domain[s] = ts_domain_r;
+
+`ifndef SYNTHESIS
+        // verilator coverage_off
+        // Copies from the clock before, for the hold checks
+        logic sva_domain_prev_r;
+        logic sva_ts_domain_prev_r;
+        logic sva_no_capture_r;
+        logic sva_no_land_r;
+        logic sva_land_r;
+
+        always_ff @(posedge i_clk) begin
+          sva_domain_prev_r    <= domain_r;
+          sva_ts_domain_prev_r <= ts_domain_r;
+          sva_no_capture_r     <= i_rst_n && !capture;
+          sva_no_land_r        <= i_rst_n && !land;
+          sva_land_r           <= i_rst_n && land;
+        end
+
+        a_domain_held :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          sva_no_capture_r |-> domain_r === sva_domain_prev_r);
+        a_domain_status_held :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          sva_no_land_r |-> ts_domain_r === sva_ts_domain_prev_r);
+
+        // A landing reports the domain its capture was taken in
+        always @(posedge i_clk) begin
+          if (i_rst_n && sva_land_r) a_domain_landed : assert (ts_domain_r == sva_domain_prev_r);
+        end
+        // verilator coverage_on
+`endif
+      end else begin : g_system
+        assign edge_ptp  = 1'b0;
+        assign held_ptp  = 1'b0;
+        assign domain[s] = 1'b0;
+      end
+
+      assign slot_domain[s] = held_ptp;
+      assign step_now = held_ptp ? i_ptp_step : i_step;
+
       // Track the arm and the job from capture to result
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -155,15 +223,16 @@ module odc_latch
           end
           if (land) conv_r <= 1'b0;
 
-          // Collect steps after the captured edge
-          step_seen_r <= !capture && (step_seen_r || i_step);
+          // Collect steps of the captured domain after the edge
+          step_seen_r <= !capture && (step_seen_r || step_now);
         end
       end
 
       // Capture raw time and code, qualified by the request flag
       always_ff @(posedge i_clk) begin
         if (capture) begin
-          raw_r  <= {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]};
+          raw_r  <= edge_ptp ? {i_ptp_time.ns, i_ptp_time.frac[FRAC_W-1-:TS_FRAC_W]}
+              : {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]};
           code_r <= FINE_EN ? i_latch_fine[IN] : MID_CODE;
         end
       end
@@ -182,7 +251,7 @@ module odc_latch
           if (land) begin
             ts_r      <= i_seq_res.value;
             new_r     <= 1'b1;
-            stepped_r <= step_seen_r || i_step;
+            stepped_r <= step_seen_r || step_now;
           end
         end
       end
@@ -230,15 +299,17 @@ module odc_latch
       // verilator coverage_on
 `endif
     end else begin : g_absent
-      assign armed[s]      = 1'b0;
-      assign requested[s]  = 1'b0;
-      assign landed[s]     = 1'b0;
-      assign dropped[s]    = 1'b0;
-      assign stamp[s]      = '0;
-      assign fresh[s]      = 1'b0;
-      assign overrun[s]    = 1'b0;
-      assign stepped[s]    = 1'b0;
-      assign o_seq_opnd[s] = '0;
+      assign armed[s]       = 1'b0;
+      assign requested[s]   = 1'b0;
+      assign landed[s]      = 1'b0;
+      assign dropped[s]     = 1'b0;
+      assign stamp[s]       = '0;
+      assign fresh[s]       = 1'b0;
+      assign overrun[s]     = 1'b0;
+      assign stepped[s]     = 1'b0;
+      assign slot_domain[s] = 1'b0;
+      assign domain[s]      = 1'b0;
+      assign o_seq_opnd[s]  = '0;
     end
   end
 
@@ -263,6 +334,7 @@ module odc_latch
     status_word[ST_OVERRUN+:SLOTS]  = overrun;
     status_word[ST_ARMED+:SLOTS]    = armed;
     status_word[ST_STEPPED+:SLOTS]  = stepped;
+    status_word[ST_DOMAIN+:SLOTS]   = domain;
     for (int s = 0; s < SLOTS; s++) frac_word[TS_FRAC_W*s+:TS_FRAC_W] = stamp[s][TS_FRAC_W-1:0];
   end
 
@@ -315,7 +387,11 @@ module odc_latch
       i_time,
       i_seq_res,
       i_step,
+      i_ptp_time,
+      i_ptp_step,
+      i_latch_ptp,
       status_wdata,
+      slot_domain,
       status_write,
       level,
       landed
