@@ -20,4 +20,6 @@ rtl/odc_sync.sv
 rtl/odc_servo.sv
 rtl/odc_monitor.sv
 rtl/odc_latch.sv
+rtl/odc_ptp_pair.sv
+rtl/odc_ptp.sv
 rtl/odc_top.sv

@@ -6,4 +6,5 @@
 -GLOOP_DIFF_EN=0
 -GGBE_EN=0
 -GRING_EN=0
+-GPTP_EN=0
 -f rtl/odc.f

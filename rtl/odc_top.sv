@@ -11,6 +11,7 @@ module odc_top
     parameter bit LOOP_DIFF_EN = 1'b1,
     parameter bit GBE_EN = 1'b1,
     parameter bit RING_EN = 1'b1,
+    parameter bit PTP_EN = 1'b1,
     parameter logic [31:0] FWD_DEFAULT = 32'h0000_0000,
     parameter logic [31:0] RFWD_DEFAULT = 32'h0000_0000
 ) (
@@ -81,6 +82,14 @@ module odc_top
 
   // Interrupt events
   logic        [   NUM_IRQ-1:0] irq_event;
+  logic                         sync0_rise;
+
+  // PTP domain
+  systime_t                     ptp_time;
+  logic                         ptp_step;
+  logic        [ MAX_LATCH-1:0] latch_ptp;
+  logic                         pair_dg;
+  pair_arm_t                    pair_arm;
 
   // Host interface
   odc_regs #(
@@ -91,7 +100,8 @@ module odc_top
       .HOLDOVER_EN (HOLDOVER_EN),
       .LOOP_DIFF_EN(LOOP_DIFF_EN),
       .GBE_EN      (GBE_EN),
-      .RING_EN     (RING_EN)
+      .RING_EN     (RING_EN),
+      .PTP_EN      (PTP_EN)
   ) u_regs (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -177,7 +187,8 @@ module odc_top
   // Time-datagram engine
   odc_dgram #(
       .GBE_EN (GBE_EN),
-      .RING_EN(RING_EN)
+      .RING_EN(RING_EN),
+      .PTP_EN (PTP_EN)
   ) u_dgram (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -212,7 +223,9 @@ module odc_top
       .o_tdiff_valid  (tdiff_valid),
       .o_tdiff        (tdiff),
       .o_irq_tdiff    (irq_event[IRQ_TIME_DIFF]),
-      .o_irq_err      (irq_event[IRQ_DG_ERR])
+      .o_irq_err      (irq_event[IRQ_DG_ERR]),
+      .i_pair_dg      (pair_dg),
+      .o_pair_arm     (pair_arm)
   );
 
   // SYNC generator
@@ -234,7 +247,7 @@ module odc_top
       .o_sync0_fine (o_sync0_fine),
       .o_sync1      (o_sync1),
       .o_sync1_fine (o_sync1_fine),
-      .o_irq_sync0  (irq_event[IRQ_SYNC0]),
+      .o_irq_sync0  (sync0_rise),
       .o_irq_sync1  (irq_event[IRQ_SYNC1]),
       .o_irq_err    (irq_event[IRQ_SYNC_ERR]),
       .o_irq_overrun(irq_event[IRQ_SYNC_OVERRUN])
@@ -275,7 +288,8 @@ module odc_top
   // LATCH unit
   odc_latch #(
       .NUM_LATCH(NUM_LATCH),
-      .FINE_EN  (FINE_EN)
+      .FINE_EN  (FINE_EN),
+      .PTP_EN   (PTP_EN)
   ) u_latch (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -291,15 +305,35 @@ module odc_top
       .i_seq_res          (seq_res),
       .o_irq_latch0       (irq_event[IRQ_LATCH0]),
       .o_irq_latch1       (irq_event[IRQ_LATCH1]),
-      .o_irq_latch_overrun(irq_event[IRQ_LATCH_OVERRUN])
+      .o_irq_latch_overrun(irq_event[IRQ_LATCH_OVERRUN]),
+      .i_ptp_time         (ptp_time),
+      .i_ptp_step         (ptp_step),
+      .i_latch_ptp        (latch_ptp)
   );
 
-  // Step event
-  assign irq_event[IRQ_STEP] = time_step;
+  // PTP time domain
+  odc_ptp #(
+      .PTP_EN   (PTP_EN),
+      .NUM_LATCH(NUM_LATCH)
+  ) u_ptp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_reg_req   (reg_req),
+      .o_reg_rsp   (reg_rsp[SLV_PTP]),
+      .i_time      (sys_time),
+      .i_step      (time_step),
+      .i_sync0_rise(sync0_rise),
+      .i_pair_arm  (pair_arm),
+      .o_ptp_time  (ptp_time),
+      .o_ptp_step  (ptp_step),
+      .o_latch_ptp (latch_ptp),
+      .o_pair_dg   (pair_dg),
+      .o_irq_pair  (irq_event[IRQ_PAIR])
+  );
 
-  // PTP domain, not yet built
-  assign reg_rsp[SLV_PTP] = '0;
-  assign irq_event[IRQ_PAIR] = 1'b0;
+  // Step and SYNC0 rise events
+  assign irq_event[IRQ_STEP]  = time_step;
+  assign irq_event[IRQ_SYNC0] = sync0_rise;
 
 `ifndef SYNTHESIS
   // verilator coverage_off

@@ -1,0 +1,2 @@
+-f rtl/odc.f
+-GPTP_EN=0
