@@ -15,6 +15,7 @@ module tb_line;
   parameter bit LOOP_DIFF_EN = 1'b1;
   parameter bit GBE_EN = 1'b1;
   parameter bit RING_EN = 1'b1;
+  parameter bit PTP_EN = 1'b1;
 
   localparam int NODES = 3;
   localparam real TICK_NS = 1.875;
@@ -55,7 +56,8 @@ module tb_line;
         .HOLDOVER_EN (HOLDOVER_EN),
         .LOOP_DIFF_EN(LOOP_DIFF_EN),
         .GBE_EN      (GBE_EN),
-        .RING_EN     (RING_EN)
+        .RING_EN     (RING_EN),
+        .PTP_EN      (PTP_EN)
     ) dut (
         .i_clk         (clk[n]),
         .i_rst_n       (tb_if.rst_n),
@@ -219,8 +221,8 @@ module tb_line;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = {"build/line/", test_name};
     chk.test_name = test_name;
-    $display("tb_line: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d GBE_EN %0d",
-             test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, GBE_EN);
+    $display("tb_line: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d GBE_EN %0d PTP_EN %0d",
+             test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, GBE_EN, PTP_EN);
 
     found = 1'b1;
     case (test_name)

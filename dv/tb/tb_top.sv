@@ -14,6 +14,7 @@ module tb_top;
   parameter bit LOOP_DIFF_EN = 1'b1;
   parameter bit GBE_EN = 1'b1;
   parameter bit RING_EN = 1'b1;
+  parameter bit PTP_EN = 1'b1;
   parameter logic [31:0] FWD_DEFAULT = 32'h0000_0000;
   parameter logic [31:0] RFWD_DEFAULT = 32'h0000_0000;
 
@@ -36,6 +37,7 @@ module tb_top;
       .LOOP_DIFF_EN(LOOP_DIFF_EN),
       .GBE_EN      (GBE_EN),
       .RING_EN     (RING_EN),
+      .PTP_EN      (PTP_EN),
       .FWD_DEFAULT (FWD_DEFAULT),
       .RFWD_DEFAULT(RFWD_DEFAULT)
   ) dut (
@@ -141,9 +143,9 @@ module tb_top;
     chk.test_name = test_name;
     if (!$value$plusargs("MAX_ERRORS=%d", chk.quiet_after)) chk.quiet_after = 50;
     $display(
-        "tb_top: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d GBE_EN %0d RING_EN %0d FWD_DEFAULT 0x%08h RFWD_DEFAULT 0x%08h",
+        "tb_top: test %s, NUM_PORTS %0d SYNC1_EN %0d NUM_LATCH %0d FINE_EN %0d HOLDOVER_EN %0d LOOP_DIFF_EN %0d GBE_EN %0d RING_EN %0d PTP_EN %0d FWD_DEFAULT 0x%08h RFWD_DEFAULT 0x%08h",
         test_name, NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN, GBE_EN,
-        RING_EN, FWD_DEFAULT, RFWD_DEFAULT);
+        RING_EN, PTP_EN, FWD_DEFAULT, RFWD_DEFAULT);
 
     found = 1'b0;
     run_host_test(test_name, found);
