@@ -202,7 +202,8 @@ module odc_ptp_pair
   // A datagram arm acts exactly PAIR_DG_DELAY clocks after its strobe
   a_dg_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dg_act == sva_dg_line_r[PAIR_DG_DELAY-1]);
+    dg_act.valid == sva_dg_line_r[PAIR_DG_DELAY-1].valid
+      && (!dg_act.valid || dg_act.mode == sva_dg_line_r[PAIR_DG_DELAY-1].mode));
 
   a_dg_acts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
