@@ -648,11 +648,14 @@ module odc_regs
       end else begin
         if (sva_snap_due_r) a_snap_read : assert (o_prdata == sva_snap_want_r);
 
-        // A removed set keeps nothing
-        if (s != SET_MAIN && !PTP_EN)
+        // A removed set keeps nothing. The staging moves in the clock before the
+        // access phase, where the model sees the access, so it is compared outside it.
+        if (s != SET_MAIN && !PTP_EN) begin
           a_set_removed : assert (!stage_valid[s] && !snap_valid[s]);
-        else a_set_flags : assert (stage_valid[s] == sva_stage_valid_r &&
-                                   snap_valid[s] == sva_snap_valid_r);
+        end else begin
+          a_snap_flag : assert (snap_valid[s] == sva_snap_valid_r);
+          if (state_r != APB_ACCESS) a_stage_flag : assert (stage_valid[s] == sva_stage_valid_r);
+        end
 
         if (sva_host_access && sva_req64 && sva_set_of_req[s]) begin
           // Stage a low write, or check the high write against the staging
