@@ -19,6 +19,7 @@ module odc_ptp_pair
     output logic      o_stale,
     output logic      o_mode,
     output logic      o_trigger,
+    output logic      o_taken,
     output ts_t       o_sys,
     output ts_t       o_ptp,
     output logic      o_irq_pair
@@ -45,6 +46,7 @@ module odc_ptp_pair
   pair_mode_e                     mode_r;
   logic                           trigger_r;
   logic                           irq_r;
+  logic                           taken_r;
   ts_t                            sys_r;
   ts_t                            ptp_r;
 
@@ -86,8 +88,12 @@ module odc_ptp_pair
       mode_r    <= PAIR_NOW;
       trigger_r <= 1'b0;
       irq_r     <= 1'b0;
+      taken_r   <= 1'b0;
     end else begin
       irq_r <= capture;
+      if (capture) begin
+        taken_r <= 1'b1;
+      end
       if (arm) begin
         armed_r <= arm_mode == PAIR_SYNC0;
         valid_r <= arm_mode == PAIR_NOW;
@@ -109,11 +115,10 @@ module odc_ptp_pair
   end
 
   // Capture both times of the clock
+  // Keep the pair without reset, as it reads zero until the first capture
+  // sets o_taken. A reset would add a gate to each of its 144 bits.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sys_r <= '0;
-      ptp_r <= '0;
-    end else if (capture) begin
+    if (capture) begin
       sys_r <= {i_sys_time.ns, i_sys_time.frac[FRAC_W-1-:TS_FRAC_W]};
       ptp_r <= {i_ptp_time.ns, i_ptp_time.frac[FRAC_W-1-:TS_FRAC_W]};
     end
@@ -124,6 +129,7 @@ module odc_ptp_pair
   assign o_stale = stale_r;
   assign o_mode = mode_r;
   assign o_trigger = trigger_r;
+  assign o_taken = taken_r;
   assign o_sys = sys_r;
   assign o_ptp = ptp_r;
   assign o_irq_pair = irq_r;
@@ -208,6 +214,9 @@ module odc_ptp_pair
   a_dg_acts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dg_accept |-> arm && arm_mode == dg_act.mode);
+
+  a_valid_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> taken_r);
 
   a_irq_after_capture :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq_pair |-> valid_r);

@@ -31,6 +31,7 @@ module fv_ptp_pair
     logic stale;
     logic mode;
     logic trigger;
+    logic taken;
     ts_t  sys;
     ts_t  ptp;
     logic irq;
@@ -75,6 +76,7 @@ module fv_ptp_pair
       .o_stale     (out_a.stale),
       .o_mode      (out_a.mode),
       .o_trigger   (out_a.trigger),
+      .o_taken     (out_a.taken),
       .o_sys       (out_a.sys),
       .o_ptp       (out_a.ptp),
       .o_irq_pair  (out_a.irq)
@@ -99,6 +101,7 @@ module fv_ptp_pair
       .o_stale     (out_b.stale),
       .o_mode      (out_b.mode),
       .o_trigger   (out_b.trigger),
+      .o_taken     (out_b.taken),
       .o_sys       (out_b.sys),
       .o_ptp       (out_b.ptp),
       .o_irq_pair  (out_b.irq)
@@ -183,7 +186,12 @@ module fv_ptp_pair
       assert (!(out_a.stale && !out_prev_r.stale) || (step_r && out_prev_r.valid && !accept_r));
 
       // An arm of the side that does not own the pair changes nothing
-      a_owner_only : assert (out_a == out_b);
+      a_owner_only :
+      assert (out_a.armed == out_b.armed && out_a.valid == out_b.valid
+          && out_a.stale == out_b.stale && out_a.mode == out_b.mode
+          && out_a.trigger == out_b.trigger && out_a.irq == out_b.irq
+          && out_a.taken == out_b.taken
+          && (!out_a.taken || (out_a.sys == out_b.sys && out_a.ptp == out_b.ptp)));
     end
   end
 
