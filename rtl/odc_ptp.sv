@@ -111,6 +111,7 @@ module odc_ptp
     logic signed  [TRIM_W-1:0] trim_held;
     logic signed  [TRIM_W-1:0] trim_nxt;
     logic         [FRAC_W-1:0] frac_store_r;
+    logic                      frac_stored_r;
     systime_t                  ptp_time;
     logic                      ptp_step;
     logic                      load_request;
@@ -119,6 +120,7 @@ module odc_ptp
     pair_status_t              pair_status;
     ts_t                       pair_sys;
     ts_t                       pair_ptp;
+    logic                      pair_taken;
     logic                      pair_dg;
 
     // Write PTP_CTRL, each field with its own byte
@@ -176,10 +178,17 @@ module odc_ptp
     );
 
     // Store the fraction at a host read of the low word
+    // Only the flag is reset, and the store reads zero until the first read.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        frac_store_r <= '0;
+        frac_stored_r <= 1'b0;
       end else if (host_read && time_lo_word) begin
+        frac_stored_r <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (host_read && time_lo_word) begin
         frac_store_r <= ptp_time.frac;
       end
     end
@@ -202,6 +211,7 @@ module odc_ptp
         .o_stale     (pair_status.stale),
         .o_mode      (pair_status.mode),
         .o_trigger   (pair_status.trigger),
+        .o_taken     (pair_taken),
         .o_sys       (pair_sys),
         .o_ptp       (pair_ptp),
         .o_irq_pair  (o_irq_pair)
@@ -215,15 +225,20 @@ module odc_ptp
         GRP_CTRL: o_reg_rsp.rdata = {trim_held, WORD_W'(ctrl_r)};
         GRP_TIME: o_reg_rsp.rdata = ptp_time.ns;
         GRP_TIME_FRAC: begin
-          o_reg_rsp.rdata = {{WORD_W{1'b0}}, i_reg_req.dg ? ptp_time.frac : frac_store_r};
+          if (i_reg_req.dg) begin
+            o_reg_rsp.rdata = {{WORD_W{1'b0}}, ptp_time.frac};
+          end else begin
+            o_reg_rsp.rdata = frac_stored_r ? {{WORD_W{1'b0}}, frac_store_r} : '0;
+          end
         end
         GRP_PAIR_STATUS: o_reg_rsp.rdata = {{WORD_W{1'b0}}, pair_status};
-        GRP_PAIR_SYS: o_reg_rsp.rdata = pair_sys[TS_W-1:TS_FRAC_W];
-        GRP_PAIR_PTP: o_reg_rsp.rdata = pair_ptp[TS_W-1:TS_FRAC_W];
+        GRP_PAIR_SYS: o_reg_rsp.rdata = pair_taken ? pair_sys[TS_W-1:TS_FRAC_W] : '0;
+        GRP_PAIR_PTP: o_reg_rsp.rdata = pair_taken ? pair_ptp[TS_W-1:TS_FRAC_W] : '0;
         GRP_PAIR_FRAC: begin
-          o_reg_rsp.rdata = {
-            {(2 * WORD_W - 2 * TS_FRAC_W) {1'b0}}, pair_ptp[TS_FRAC_W-1:0], pair_sys[TS_FRAC_W-1:0]
-          };
+          o_reg_rsp.rdata = '0;
+          if (pair_taken) begin
+            o_reg_rsp.rdata[2*TS_FRAC_W-1:0] = {pair_ptp[TS_FRAC_W-1:0], pair_sys[TS_FRAC_W-1:0]};
+          end
         end
         default: o_reg_rsp.rdata = '0;
       endcase
