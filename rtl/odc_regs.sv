@@ -392,12 +392,15 @@ module odc_regs
   // stack and the DC driver cannot tear each other's 64-bit accesses.
   for (genvar s = 0; s < NUM_SETS; s++) begin : g_set
     if (s == SET_MAIN || PTP_EN) begin : g_built
+      // Tag the PTP set's group within the PTP block alone, which is all it holds
+      localparam int TAG_W = s == SET_PTP ? GROUP_W - $bits(PTP_BLOCK) : GROUP_W;
+
       logic               stage_valid_r;
-      logic [GROUP_W-1:0] stage_group_r;
+      logic [  TAG_W-1:0] stage_group_r;
       logic [ WORD_W-1:0] stage_data_r;
       logic [ STRB_W-1:0] stage_strb_r;
       logic               snap_valid_r;
-      logic [GROUP_W-1:0] snap_group_r;
+      logic [  TAG_W-1:0] snap_group_r;
       logic [ WORD_W-1:0] snap_data_r;
 
       // Stage a low word, consume it with its high word
@@ -424,23 +427,23 @@ module odc_regs
       // Load the data registers, qualified by the valid flags
       always_ff @(posedge i_clk) begin
         if (apb_issue && apb_stage && apb_set[s]) begin
-          stage_group_r <= apb_group;
+          stage_group_r <= apb_group[TAG_W-1:0];
           stage_data_r  <= pwdata_written;
           stage_strb_r  <= i_pstrb;
         end
 
         if (apb_read && !req_high && req_reg64 && req_set[s]) begin
-          snap_group_r <= req_group;
+          snap_group_r <= req_group[TAG_W-1:0];
           snap_data_r  <= rsp_rdata[GROUP_DATA_W-1:WORD_W];
         end
       end
 
       assign stage_valid[s] = stage_valid_r;
-      assign stage_hit[s]   = stage_valid_r & (stage_group_r == apb_group);
+      assign stage_hit[s]   = stage_valid_r & (stage_group_r == apb_group[TAG_W-1:0]);
       assign stage_data[s]  = stage_data_r;
       assign stage_strb[s]  = stage_strb_r;
       assign snap_valid[s]  = snap_valid_r;
-      assign snap_hit[s]    = snap_valid_r & (snap_group_r == req_group);
+      assign snap_hit[s]    = snap_valid_r & (snap_group_r == req_group[TAG_W-1:0]);
       assign snap_data[s]   = snap_data_r;
     end else begin : g_removed
       assign stage_valid[s] = 1'b0;
