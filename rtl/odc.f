@@ -1,4 +1,5 @@
 rtl/odc_pkg.sv
+rtl/odc_time_counter.sv
 rtl/odc_timebase.sv
 rtl/odc_irq.sv
 rtl/odc_regs.sv
@@ -19,4 +20,6 @@ rtl/odc_sync.sv
 rtl/odc_servo.sv
 rtl/odc_monitor.sv
 rtl/odc_latch.sv
+rtl/odc_ptp_pair.sv
+rtl/odc_ptp.sv
 rtl/odc_top.sv
