@@ -172,7 +172,10 @@ arm acts exactly seven clocks after its commit, so two commits act one after
 the other in their order.
 
 The datagram arm makes no register-path access, so it changes no commit clock
-of ``DELAY``, ``OFFSET`` or ``RING`` and no host wait state. Clock F + 8 is the
+of ``DELAY``, ``OFFSET`` or ``RING`` and no host wait state. For the same
+reason an arm byte of a new frame is staged even while commits of the previous
+frame end still wait, where a ``DELAY``, ``OFFSET`` or ``RING`` byte would be
+dropped (section `Register path accesses`_). Clock F + 8 is the
 latest clock in which the frame's own ``OFFSET`` step shows (section `Time
 base`_), so a frame that writes ``OFFSET`` and arms a ``NOW`` pair gets a pair
 that holds its own step, and the step does not mark the pair STALE.
