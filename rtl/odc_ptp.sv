@@ -107,6 +107,7 @@ module odc_ptp
 
   if (PTP_EN) begin : g_ptp
     ptp_ctrl_t                 ctrl_r;
+    ptp_ctrl_t                 ctrl_written;
     logic signed  [TRIM_W-1:0] trim_written;
     logic signed  [TRIM_W-1:0] trim_held;
     logic signed  [TRIM_W-1:0] trim_nxt;
@@ -124,20 +125,27 @@ module odc_ptp
     logic                      pair_dg;
 
     // Write PTP_CTRL, each field with its own byte
+    assign ctrl_written = ptp_ctrl_t'(i_reg_req.wdata[WORD_W-1:0]);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ctrl_r <= '0;
       end else begin
         if (host_write && ctrl_word && i_reg_req.wstrb[0]) begin
-          ctrl_r.latch_ptp <= i_reg_req.wdata[MAX_LATCH-1:0] & LATCH_BUILT;
+          ctrl_r.latch_ptp <= ctrl_written.latch_ptp & LATCH_BUILT;
         end
         if (host_write && ctrl_word && i_reg_req.wstrb[1]) begin
-          ctrl_r.pair_dg <= i_reg_req.wdata[8];
+          ctrl_r.pair_dg <= ctrl_written.pair_dg;
         end
       end
     end
 
     assign pair_dg = ctrl_r.pair_dg;
+
+    // Spare bits of a PTP_CTRL write are dropped
+    logic unused_ctrl;
+
+    assign unused_ctrl  = ^{ctrl_written.spare_high, ctrl_written.spare_low};
 
     // Saturate a written trim before it is registered as the increment
     // The counter holds the trim as its increment register, so the compare
