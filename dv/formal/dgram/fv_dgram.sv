@@ -21,6 +21,7 @@ module fv_dgram
     input logic            i_arm_start,
     input ctrl_t           i_ctrl,
     input logic            i_step,
+    input logic            i_pair_dg,
     input reg_req_t        i_reg_req,
     input logic     [63:0] i_dg_rdata,
     input logic            i_seq_gnt,
@@ -28,6 +29,11 @@ module fv_dgram
 );
 
   localparam int STAGES = DG_RD_LATENCY - 1;
+
+  pair_arm_t pair_arm;
+  logic      unused_pair_arm;
+
+  assign unused_pair_arm = ^pair_arm;
 
   // Kinds of read byte as the specification sorts them
   typedef enum logic [1:0] {
@@ -100,6 +106,8 @@ module fv_dgram
       .i_arm_start    (i_arm_start),
       .i_ctrl         (i_ctrl),
       .i_step         (i_step),
+      .i_pair_dg      (i_pair_dg),
+      .o_pair_arm     (pair_arm),
       .i_reg_req      (i_reg_req),
       .o_reg_rsp      (reg_rsp),
       .o_dg_req       (dg_req),
