@@ -8,7 +8,7 @@ from pathlib import Path
 
 TARGET_PCT = 90.0
 RTL_PREFIX = "rtl/"
-COVER_GROUPS = ["cg_sync", "cg_latch", "cg_monitor", "cg_servo", "cg_dg_status", "cg_dg_gbe", "cg_gbe", "cg_corner", "cg_irq", "cg_carry", "cg_ring"]
+COVER_GROUPS = ["cg_sync", "cg_latch", "cg_monitor", "cg_servo", "cg_dg_status", "cg_dg_gbe", "cg_gbe", "cg_corner", "cg_irq", "cg_carry", "cg_ring", "cg_ptp", "cg_ptp_latch"]
 
 
 class ReportError(Exception):

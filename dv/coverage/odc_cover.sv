@@ -2,7 +2,9 @@
 
 module odc_cover
   import odc_pkg::*;
-(
+#(
+    parameter bit PTP_EN = 1'b1
+) (
     input logic                                     i_clk,
     input logic                                     i_rst_n,
     input logic                 [      NUM_IRQ-1:0] i_irq_event,
@@ -51,7 +53,13 @@ module odc_cover
     input logic                                     i_ring_commit,
     input logic                                     i_speed_drop_rev,
     input reg_req_t                                 i_reg_req,
-    input logic                                     i_arm_start
+    input logic                                     i_arm_start,
+    input logic                 [    MAX_LATCH-1:0] i_latch_ptp,
+    input logic                                     i_pair_dg,
+    input logic                                     i_ptp_step,
+    input logic                 [NUM_LATCH_SLOTS-1:0] i_latch_slot_domain,
+    input logic                 [NUM_LATCH_SLOTS-1:0] i_latch_domain,
+    input logic                 [NUM_LATCH_SLOTS-1:0] i_latch_stepped
 );
 
   // Monitor states as SERVO_STATUS reads them
@@ -133,6 +141,111 @@ module odc_cover
   logic ref_read_write;
   assign ref_read_write = i_dg_valid && i_dg_read && i_dg_write && i_ctrl.reference
       && (i_dg_addr >= REG_SYSTIME_LO) && (i_dg_addr < REG_SYSTIME_HI + 12'd4);
+
+  // Host accesses of the PTP block on the register path
+  localparam logic signed [TRIM_W-1:0] PTP_TRIM_MAX = TRIM_W'(TRIM_CLAMP_MAX);
+
+  logic                     host_write64;
+  logic                     trim_write;
+  logic signed [TRIM_W-1:0] trim_value;
+  logic        [       2:0] trim_range;
+  logic                     time_read;
+  logic                     frac_read;
+  logic                     ptp_load;
+  logic                     ptp_step;
+
+  assign host_write64 = i_reg_req.wr && !i_reg_req.dg && (i_reg_req.wstrb[7:4] != '0);
+  assign trim_write = host_write64 && (i_reg_req.addr == REG_PTP_TRIM[11:2]);
+  assign trim_value = i_reg_req.wdata[63:32];
+  assign time_read = i_reg_req.rd && (i_reg_req.addr == REG_PTP_TIME_LO[11:2]);
+  assign frac_read = i_reg_req.rd && (i_reg_req.addr == REG_PTP_TIME_FRAC[11:2]);
+  assign ptp_load = host_write64 && (i_reg_req.addr[11:3] == REG_PTP_LOAD_LO[11:3]);
+  assign ptp_step = host_write64 && (i_reg_req.addr[11:3] == REG_PTP_STEP_LO[11:3]);
+
+  // Sort a written trim: below the clamp, negative, zero, positive, above
+  always_comb begin
+    if (trim_value < -PTP_TRIM_MAX) trim_range = 3'd0;
+    else if (trim_value < 0) trim_range = 3'd1;
+    else if (trim_value == 0) trim_range = 3'd2;
+    else if (trim_value <= PTP_TRIM_MAX) trim_range = 3'd3;
+    else trim_range = 3'd4;
+  end
+
+  // Follow each load and step request to its strobe, three clocks after the
+  // request, to tell which kind of step a strobe carries
+  localparam int STROBE_DELAY = 3;
+
+  typedef struct packed {
+    logic host_load;
+    logic host_step;
+    logic offset_step;
+    logic ptp_load;
+    logic ptp_step;
+  } step_kind_t;
+
+  step_kind_t request_kind;
+  step_kind_t request_kind_q[STROBE_DELAY];
+  step_kind_t strobe_kind;
+
+  always_comb begin
+    request_kind.host_load = i_reg_req.wr && (i_reg_req.wstrb[7:4] != '0)
+        && (i_reg_req.addr[11:3] == REG_LOAD_LO[11:3]);
+    request_kind.host_step = i_reg_req.wr && (i_reg_req.wstrb[7:4] != '0)
+        && (i_reg_req.addr[11:3] == REG_STEP_LO[11:3]);
+    request_kind.offset_step = i_reg_req.wr && (i_reg_req.addr[11:3] == REG_OFFSET_LO[11:3]);
+    request_kind.ptp_load = ptp_load;
+    request_kind.ptp_step = ptp_step;
+  end
+
+  always_ff @(posedge i_clk) begin
+    request_kind_q[0] <= i_rst_n ? request_kind : '0;
+    for (int d = 1; d < STROBE_DELAY; d++) request_kind_q[d] <= request_kind_q[d-1];
+  end
+
+  always_comb begin
+    strobe_kind = request_kind_q[STROBE_DELAY-1];
+    strobe_kind.host_load &= i_irq_event[IRQ_STEP];
+    strobe_kind.host_step &= i_irq_event[IRQ_STEP];
+    strobe_kind.offset_step &= i_irq_event[IRQ_STEP];
+    strobe_kind.ptp_load &= i_ptp_step;
+    strobe_kind.ptp_step &= i_ptp_step;
+  end
+
+  // Arms, captures and STALE of the time pair, which only a build with
+  // PTP_EN has. The names reach up into the top level that binds this module.
+  logic host_arm;
+  logic datagram_arm;
+  logic arm_accepted;
+  logic arm_mode;
+  logic capture;
+  logic capture_edge;
+  logic stale_set;
+  logic stale_cleared;
+
+  if (PTP_EN) begin : g_pair
+    assign host_arm = u_ptp.g_ptp.u_pair.i_host_arm;
+    assign datagram_arm = u_ptp.g_ptp.u_pair.dg_act.valid;
+    assign arm_accepted = u_ptp.g_ptp.u_pair.arm;
+    assign arm_mode = u_ptp.g_ptp.u_pair.arm_mode;
+    assign capture = u_ptp.g_ptp.u_pair.capture;
+    assign capture_edge = u_ptp.g_ptp.u_pair.capture_edge;
+    assign stale_set = u_ptp.g_ptp.u_pair.step_seen && !u_ptp.g_ptp.u_pair.arm
+        && !u_ptp.g_ptp.u_pair.stale_r;
+    assign stale_cleared = u_ptp.g_ptp.u_pair.arm && u_ptp.g_ptp.u_pair.stale_r;
+  end else begin : g_no_pair
+    assign host_arm = 1'b0;
+    assign datagram_arm = 1'b0;
+    assign arm_accepted = 1'b0;
+    assign arm_mode = 1'b0;
+    assign capture = 1'b0;
+    assign capture_edge = 1'b0;
+    assign stale_set = 1'b0;
+    assign stale_cleared = 1'b0;
+  end
+
+  // Mark the clock after a LATCH landing, when its status reads
+  logic [NUM_LATCH_SLOTS-1:0] latch_landed_prev;
+  always_ff @(posedge i_clk) latch_landed_prev <= i_rst_n ? i_latch_landed : '0;
 
   // Each covergroup takes its values as sample() arguments, because Verilator
   // 5.052 samples the signals of one instance for every instance of a module
@@ -270,7 +383,11 @@ module odc_cover
   endgroup
 
   // Every interrupt source
-  covergroup cg_irq with function sample (logic active, logic [NUM_IRQ-1:0] irq_event);
+  covergroup cg_irq with function sample (
+      logic active,
+      logic ptp_active,
+      logic [NUM_IRQ-1:0] irq_event
+  );
     option.per_instance = 0;
     sync0: coverpoint irq_event[IRQ_SYNC0] iff (active) {bins raised = {1'b1};}
     sync1: coverpoint irq_event[IRQ_SYNC1] iff (active) {bins raised = {1'b1};}
@@ -289,6 +406,7 @@ module odc_cover
     step: coverpoint irq_event[IRQ_STEP] iff (active) {bins raised = {1'b1};}
     speed: coverpoint irq_event[IRQ_SPEED] iff (active) {bins raised = {1'b1};}
     link: coverpoint irq_event[IRQ_LINK] iff (active) {bins raised = {1'b1};}
+    pair: coverpoint irq_event[IRQ_PAIR] iff (ptp_active) {bins raised = {1'b1};}
   endgroup
 
   // Cable redundancy: link changes per port, both orientations of each
@@ -389,6 +507,99 @@ module odc_cover
     speed_irq: coverpoint irq_speed iff (active) {bins raised = {1'b1};}
   endgroup
 
+  // PTP domain: the PTP_CTRL bits, trim writes by range, PTP time reads by
+  // host and datagram, loads, steps and their strobe, the owner's decision
+  // on each arm in its acting clock, modes and triggers, and STALE set by
+  // each kind of step and cleared by an arm. All of them are sampled with
+  // PTP_EN only.
+  covergroup cg_ptp with function sample (
+      logic active,
+      logic [MAX_LATCH-1:0] latch_ptp,
+      logic pair_dg,
+      logic trim_write,
+      logic [2:0] trim_range,
+      logic time_read,
+      logic frac_read,
+      logic read_dg,
+      logic ptp_load,
+      logic ptp_step,
+      logic [63:0] step_value,
+      logic step_strobe,
+      logic host_arm,
+      logic datagram_arm,
+      logic arm_accepted,
+      logic arm_mode,
+      logic capture,
+      logic capture_edge,
+      logic stale_set,
+      step_kind_t stale_kind,
+      logic stale_cleared
+  );
+    option.per_instance = 0;
+    latch0_ptp: coverpoint latch_ptp[0] iff (active) {bins set = {1'b1};}
+    latch1_ptp: coverpoint latch_ptp[1] iff (active) {bins set = {1'b1};}
+    pair_dg: coverpoint pair_dg iff (active) {bins set = {1'b1};}
+    trim: coverpoint trim_range iff (active && trim_write) {
+      bins clamp_low = {3'd0}; bins negative = {3'd1}; bins zero = {3'd2};
+      bins positive = {3'd3}; bins clamp_high = {3'd4};
+    }
+    time_read: coverpoint read_dg iff (active && time_read) {
+      bins host = {1'b0}; bins datagram = {1'b1};
+    }
+    frac_read: coverpoint read_dg iff (active && frac_read) {
+      bins host = {1'b0}; bins datagram = {1'b1};
+    }
+    load: coverpoint ptp_load iff (active) {bins requested = {1'b1};}
+    step: coverpoint step_value[63] iff (active && ptp_step && step_value != '0) {
+      bins positive = {1'b0}; bins negative = {1'b1};
+    }
+    step_landed: coverpoint step_strobe iff (active) {bins raised = {1'b1};}
+    host_owner: coverpoint pair_dg iff (active && host_arm) {
+      bins accepted = {1'b0}; bins ignored = {1'b1};
+    }
+    datagram_owner: coverpoint pair_dg iff (active && datagram_arm) {
+      bins accepted = {1'b1}; bins dropped = {1'b0};
+    }
+    mode: coverpoint arm_mode iff (active && arm_accepted) {
+      bins now = {1'b0}; bins sync0 = {1'b1};
+    }
+    trigger: coverpoint capture_edge iff (active && capture) {
+      bins now = {1'b0}; bins sync0_edge = {1'b1};
+    }
+    stale_host_load: coverpoint stale_kind.host_load iff (active && stale_set) {bins set = {1'b1};}
+    stale_host_step: coverpoint stale_kind.host_step iff (active && stale_set) {bins set = {1'b1};}
+    stale_offset_step: coverpoint stale_kind.offset_step iff (active && stale_set) {
+      bins set = {1'b1};
+    }
+    stale_ptp_load: coverpoint stale_kind.ptp_load iff (active && stale_set) {bins set = {1'b1};}
+    stale_ptp_step: coverpoint stale_kind.ptp_step iff (active && stale_set) {bins set = {1'b1};}
+    stale_arm: coverpoint stale_cleared iff (active) {bins cleared = {1'b1};}
+  endgroup
+
+  // Both domains on every LATCH slot at its landing, and STEPPED set by a
+  // PTP step in a PTP timestamp
+  covergroup cg_ptp_latch with function sample (
+      logic active,
+      logic [NUM_LATCH_SLOTS-1:0] landed,
+      logic [NUM_LATCH_SLOTS-1:0] slot_domain,
+      logic ptp_stepped
+  );
+    option.per_instance = 0;
+    slot0_domain: coverpoint slot_domain[0] iff (active && landed[0]) {
+      bins system = {1'b0}; bins ptp = {1'b1};
+    }
+    slot1_domain: coverpoint slot_domain[1] iff (active && landed[1]) {
+      bins system = {1'b0}; bins ptp = {1'b1};
+    }
+    slot2_domain: coverpoint slot_domain[2] iff (active && landed[2]) {
+      bins system = {1'b0}; bins ptp = {1'b1};
+    }
+    slot3_domain: coverpoint slot_domain[3] iff (active && landed[3]) {
+      bins system = {1'b0}; bins ptp = {1'b1};
+    }
+    stepped: coverpoint ptp_stepped iff (active) {bins by_ptp_step = {1'b1};}
+  endgroup
+
   // Mark the clock after a port conversion, when its SPEED bit reads
   logic [MAX_PORTS-1:1] port_converted;
   always_ff @(posedge i_clk) port_converted <= i_port_local;
@@ -403,6 +614,8 @@ module odc_cover
   cg_irq       irq_points = new();
   cg_gbe       gbe_points = new();
   cg_ring      ring_points = new();
+  cg_ptp       ptp_points = new();
+  cg_ptp_latch ptp_latch_points = new();
 
   // Sample every group at each clock edge
   always @(posedge i_clk) begin
@@ -415,7 +628,7 @@ module odc_cover
     dg_status_points.sample(i_rst_n, i_dg_err_set[7:0]);
     dg_gbe_points.sample(i_rst_n, i_dg_err_set[8], i_dg_end_early, i_dg_frame_ok);
     corner_points.sample(i_rst_n, port_wrap, ref_read_write);
-    irq_points.sample(i_rst_n, i_irq_event);
+    irq_points.sample(i_rst_n, i_rst_n && PTP_EN, i_irq_event);
     gbe_points.sample(i_rst_n, port_converted, i_port_speed0, i_port_speed, i_code_range,
                       i_tag_mismatch, i_speed_changed, i_irq_event[IRQ_SPEED]);
     ring_points.sample(i_rst_n && i_ring_en, link_change, i_port_local, i_port_rev, i_rev_capture,
@@ -423,12 +636,20 @@ module odc_cover
                        i_ring_commit, i_dg_frame_end && i_dg_frame_ok,
                        {i_dg_frame_circ, i_rev_active != '0}, ring_write, i_reg_req.dg,
                        meas_running);
+    ptp_points.sample(i_rst_n && PTP_EN, i_latch_ptp, i_pair_dg, trim_write, trim_range, time_read,
+                      frac_read, i_reg_req.dg, ptp_load, ptp_step, i_reg_req.wdata, i_ptp_step,
+                      host_arm, datagram_arm, arm_accepted, arm_mode, capture, capture_edge,
+                      stale_set, strobe_kind, stale_cleared);
+    ptp_latch_points.sample(i_rst_n && PTP_EN, i_latch_landed, i_latch_slot_domain,
+                            (latch_landed_prev & i_latch_domain & i_latch_stepped) != '0);
   end
 
 endmodule
 
 // Attach the cover points to every instance of the top level
-bind odc_top odc_cover u_cover (
+bind odc_top odc_cover #(
+    .PTP_EN(PTP_EN)
+) u_cover (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_irq_event       (irq_event),
@@ -477,5 +698,11 @@ bind odc_top odc_cover u_cover (
     .i_ring_commit     (u_dgram.ring_commit),
     .i_speed_drop_rev  (u_dgram.speed_drop_rev),
     .i_reg_req         (u_port_latch.i_reg_req),
-    .i_arm_start       (u_port_latch.o_arm_start)
+    .i_arm_start       (u_port_latch.o_arm_start),
+    .i_latch_ptp       (latch_ptp),
+    .i_pair_dg         (pair_dg),
+    .i_ptp_step        (ptp_step),
+    .i_latch_slot_domain(u_latch.slot_domain),
+    .i_latch_domain    (u_latch.domain),
+    .i_latch_stepped   (u_latch.stepped)
 );
