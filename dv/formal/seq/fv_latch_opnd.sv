@@ -13,7 +13,8 @@ module fv_latch_opnd
   import odc_pkg::*;
 #(
     parameter int NUM_LATCH = 2,
-    parameter bit FINE_EN   = 1'b1
+    parameter bit FINE_EN   = 1'b1,
+    parameter bit PTP_EN    = 1'b1
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -21,6 +22,9 @@ module fv_latch_opnd
     input logic     [MAX_LATCH-1:0][CODE_W-1:0] i_latch_fine,
     input systime_t                           i_time,
     input logic                               i_step,
+    input systime_t                           i_ptp_time,
+    input logic                               i_ptp_step,
+    input logic     [MAX_LATCH-1:0]           i_latch_ptp,
     input reg_req_t                           i_reg_req,
     input logic     [NUM_LATCH_SLOTS-1:0]     i_seq_gnt,
     input seq_res_t                           i_seq_res
@@ -35,7 +39,8 @@ module fv_latch_opnd
 
   odc_latch #(
       .NUM_LATCH(NUM_LATCH),
-      .FINE_EN  (FINE_EN)
+      .FINE_EN  (FINE_EN),
+      .PTP_EN   (PTP_EN)
   ) u_dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -43,6 +48,9 @@ module fv_latch_opnd
       .i_latch_fine       (i_latch_fine),
       .i_time             (i_time),
       .i_step             (i_step),
+      .i_ptp_time         (i_ptp_time),
+      .i_ptp_step         (i_ptp_step),
+      .i_latch_ptp        (i_latch_ptp),
       .i_reg_req          (i_reg_req),
       .o_reg_rsp          (rsp[0]),
       .o_seq_req          (req[0]),
@@ -56,7 +64,8 @@ module fv_latch_opnd
 
   odc_latch #(
       .NUM_LATCH(NUM_LATCH),
-      .FINE_EN  (FINE_EN)
+      .FINE_EN  (FINE_EN),
+      .PTP_EN   (PTP_EN)
   ) u_orig (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -64,6 +73,9 @@ module fv_latch_opnd
       .i_latch_fine       (i_latch_fine),
       .i_time             (i_time),
       .i_step             (i_step),
+      .i_ptp_time         (i_ptp_time),
+      .i_ptp_step         (i_ptp_step),
+      .i_latch_ptp        (i_latch_ptp),
       .i_reg_req          (i_reg_req),
       .o_reg_rsp          (rsp[1]),
       .o_seq_req          (req[1]),
