@@ -157,8 +157,12 @@ module odc_cover
   assign host_write64 = i_reg_req.wr && !i_reg_req.dg && (i_reg_req.wstrb[7:4] != '0);
   assign trim_write = host_write64 && (i_reg_req.addr == REG_PTP_TRIM[11:2]);
   assign trim_value = i_reg_req.wdata[63:32];
-  assign time_read = i_reg_req.rd && (i_reg_req.addr == REG_PTP_TIME_LO[11:2]);
-  assign frac_read = i_reg_req.rd && (i_reg_req.addr == REG_PTP_TIME_FRAC[11:2]);
+
+  // A datagram reads a whole group, from the word of its first byte
+  assign time_read = i_reg_req.rd && (i_reg_req.dg ? i_reg_req.addr[11:3] == REG_PTP_TIME_LO[11:3]
+      : i_reg_req.addr == REG_PTP_TIME_LO[11:2]);
+  assign frac_read = i_reg_req.rd && (i_reg_req.dg ? i_reg_req.addr[11:3] == REG_PTP_TIME_FRAC[11:3]
+      : i_reg_req.addr == REG_PTP_TIME_FRAC[11:2]);
   assign ptp_load = host_write64 && (i_reg_req.addr[11:3] == REG_PTP_LOAD_LO[11:3]);
   assign ptp_step = host_write64 && (i_reg_req.addr[11:3] == REG_PTP_STEP_LO[11:3]);
 
