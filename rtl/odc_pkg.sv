@@ -18,6 +18,18 @@ package odc_pkg;
   // Timestamp: ns with an 8-bit fraction of 2^-8 ns
   typedef logic [TS_W-1:0] ts_t;
 
+  // Staged load or step of one counter
+  // The addend holds the load value or S, and the carry of its low word into
+  // the upper word is kept apart.
+  localparam int STAGE_CARRY_W = 2;
+
+  typedef struct packed {
+    logic                     land;
+    logic                     load;
+    logic [STAGE_CARRY_W-1:0] carry;
+    logic [NS_W-1:0]          addend;
+  } time_stage_t;
+
   // Tick increment and trim
   localparam logic [FRAC_W-1:0] NOMINAL_FRAC = 32'hE000_0000;
   localparam int TRIM_CLAMP_MAX = 4_026_531;

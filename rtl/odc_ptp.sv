@@ -6,33 +6,31 @@ module odc_ptp
     parameter bit PTP_EN = 1'b1,
     parameter int NUM_LATCH = 2
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  reg_req_t                  i_reg_req,
-    output reg_rsp_t                  o_reg_rsp,
-    input  systime_t                  i_time,
-    input  logic                      i_step,
-    input  logic                      i_sync0_rise,
-    input  pair_arm_t                 i_pair_arm,
-    output systime_t                  o_ptp_time,
-    output logic                      o_ptp_step,
-    output logic      [MAX_LATCH-1:0] o_latch_ptp,
-    output logic                      o_pair_dg,
-    output logic                      o_irq_pair
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  reg_req_t                    i_reg_req,
+    output reg_rsp_t                    o_reg_rsp,
+    input  systime_t                    i_time,
+    input  logic                        i_step,
+    input  logic                        i_sync0_rise,
+    input  pair_arm_t                   i_pair_arm,
+    input  time_stage_t                 i_ptp_stage,
+    output systime_t                    o_ptp_time,
+    output logic                        o_ptp_step,
+    output logic        [MAX_LATCH-1:0] o_latch_ptp,
+    output logic                        o_pair_dg,
+    output logic                        o_irq_pair
 );
 
   localparam int WORD_W = 32;
   localparam int GROUP_W = 9;
   localparam int STRB_W = WORD_W / 8;
-  localparam int PICK_BIT = 5;
   localparam logic [MAX_LATCH-1:0] LATCH_BUILT = MAX_LATCH'((1 << NUM_LATCH) - 1);
 
   // Register groups of 8 bytes
   localparam logic [GROUP_W-1:0] GRP_CTRL = REG_PTP_CTRL[11:3];
   localparam logic [GROUP_W-1:0] GRP_TIME = REG_PTP_TIME_LO[11:3];
   localparam logic [GROUP_W-1:0] GRP_TIME_FRAC = REG_PTP_TIME_FRAC[11:3];
-  localparam logic [GROUP_W-1:0] GRP_LOAD = REG_PTP_LOAD_LO[11:3];
-  localparam logic [GROUP_W-1:0] GRP_STEP = REG_PTP_STEP_LO[11:3];
   localparam logic [GROUP_W-1:0] GRP_PAIR_STATUS = REG_PAIR_STATUS[11:3];
   localparam logic [GROUP_W-1:0] GRP_PAIR_SYS = REG_PAIR_SYS_LO[11:3];
   localparam logic [GROUP_W-1:0] GRP_PAIR_PTP = REG_PAIR_PTP_LO[11:3];
@@ -64,9 +62,6 @@ module odc_ptp
   logic               trim_word;
   logic               arm_word;
   logic               time_lo_word;
-  logic               load_group;
-  logic               step_group;
-  logic               time_commit;
 
   // Answer every mapped word, whether or not the domain is built
   assign group = i_reg_req.addr[11:3];
@@ -101,9 +96,6 @@ module odc_ptp
   assign trim_word = i_reg_req.addr == REG_PTP_TRIM[11:2];
   assign arm_word = i_reg_req.addr == REG_PAIR_ARM[11:2];
   assign time_lo_word = i_reg_req.addr == REG_PTP_TIME_LO[11:2];
-  assign load_group = group == GRP_LOAD;
-  assign step_group = group == GRP_STEP;
-  assign time_commit = host_write & (|i_reg_req.wstrb[2*STRB_W-1:STRB_W]);
 
   if (PTP_EN) begin : g_ptp
     ptp_ctrl_t                 ctrl_r;
@@ -115,9 +107,6 @@ module odc_ptp
     logic                      frac_stored_r;
     systime_t                  ptp_time;
     logic                      ptp_step;
-    logic                      load_request;
-    logic                      step_request;
-    logic                      load_pick;
     pair_status_t              pair_status;
     ts_t                       pair_sys;
     ts_t                       pair_ptp;
@@ -165,24 +154,15 @@ module odc_ptp
       end
     end
 
-    // Load or step on a high-word write
-    assign load_request = time_commit & load_group;
-    assign step_request = time_commit & step_group;
-    assign load_pick = i_reg_req.addr[PICK_BIT] == REG_PTP_LOAD_LO[PICK_BIT];
-
-    // Count PTP time
+    // Count PTP time, with loads and steps staged by the time base
     odc_time_counter u_counter (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_request   (load_request | step_request),
-        .i_load      (load_request),
-        .i_load_pick (load_pick),
-        .i_value     (i_reg_req.wdata),
-        .i_subtrahend('0),
-        .i_trim      (trim_nxt),
-        .o_time      (ptp_time),
-        .o_step      (ptp_step),
-        .o_trim      (trim_held)
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_stage(i_ptp_stage),
+        .i_trim (trim_nxt),
+        .o_time (ptp_time),
+        .o_step (ptp_step),
+        .o_trim (trim_held)
     );
 
     // Store the fraction at a host read of the low word
@@ -259,11 +239,6 @@ module odc_ptp
 
 `ifndef SYNTHESIS
     // verilator coverage_off
-    // The load value passes the adder on one address bit
-    initial begin
-      assert (REG_PTP_LOAD_LO[PICK_BIT] != REG_PTP_STEP_LO[PICK_BIT]);
-    end
-
     a_ctrl_spare_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctrl_r.spare_high == '0 && ctrl_r.spare_low == '0
@@ -293,15 +268,14 @@ module odc_ptp
       i_step,
       i_sync0_rise,
       i_pair_arm,
+      i_ptp_stage,
+      group,
       host_write,
       host_read,
       ctrl_word,
       trim_word,
       arm_word,
-      time_lo_word,
-      load_group,
-      step_group,
-      time_commit
+      time_lo_word
     };
   end
 

@@ -5,11 +5,7 @@ module odc_time_counter
 (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
-    input  logic                     i_request,
-    input  logic                     i_load,
-    input  logic                     i_load_pick,
-    input  logic        [  NS_W-1:0] i_value,
-    input  logic        [  NS_W-1:0] i_subtrahend,
+    input  time_stage_t              i_stage,
     input  logic signed [TRIM_W-1:0] i_trim,
     output systime_t                 o_time,
     output logic                     o_step,
@@ -17,94 +13,45 @@ module odc_time_counter
 );
 
   localparam int WORD_W = 32;
-  localparam int CARRY_W = 2;
-  localparam int SUM_W = WORD_W + CARRY_W;
   localparam logic [WORD_W-1:0] ONE_NS = 1;
 
-  // Staged addend
-  logic        [ WORD_W-1:0] addend_lo;
-  logic        [CARRY_W-1:0] addend_lo_carry;
-  logic        [ WORD_W-1:0] addend_hi;
-  logic                      stage_request_r;
-  logic                      stage_zero;
-  logic                      stage_valid;
-  logic                      stage_load_r;
-  logic        [   NS_W-1:0] stage_addend_r;
-  logic        [CARRY_W-1:0] stage_carry_r;
-
   // Landing candidates
-  logic        [ WORD_W-1:0] cand_base;
-  logic        [ WORD_W-1:0] cand_sum;
-  logic        [ WORD_W-1:0] cand_sum_inc;
-  logic        [CARRY_W-1:0] cand_carry_inc;
-  logic                      cand_carry;
-  logic                      land_r;
-  logic                      land_load_r;
-  logic        [ WORD_W-1:0] land_hi_nxt;
-  logic        [ WORD_W-1:0] land_hi_r;
-  logic        [ WORD_W-1:0] addend_lo_nxt;
-  logic        [ WORD_W-1:0] addend_lo_r;
+  logic        [       WORD_W-1:0] cand_base;
+  logic        [       WORD_W-1:0] cand_sum;
+  logic        [       WORD_W-1:0] cand_sum_inc;
+  logic        [STAGE_CARRY_W-1:0] cand_carry_inc;
+  logic                            cand_carry;
+  logic                            land_r;
+  logic                            land_load_r;
+  logic        [       WORD_W-1:0] land_hi_nxt;
+  logic        [       WORD_W-1:0] land_hi_r;
+  logic        [       WORD_W-1:0] addend_lo_nxt;
+  logic        [       WORD_W-1:0] addend_lo_r;
 
   // Time registers
-  logic        [ FRAC_W-1:0] frac_r;
-  logic        [ WORD_W-1:0] ns_lo_r;
-  logic        [ WORD_W-1:0] ns_hi_r;
-  logic        [ WORD_W-1:0] ns_hi_inc_r;
-  logic        [ FRAC_W-1:0] inc_frac_r;
-  logic signed [ TRIM_W-1:0] applied_trim;
+  logic        [       FRAC_W-1:0] frac_r;
+  logic        [       WORD_W-1:0] ns_lo_r;
+  logic        [       WORD_W-1:0] ns_hi_r;
+  logic        [       WORD_W-1:0] ns_hi_inc_r;
+  logic        [       FRAC_W-1:0] inc_frac_r;
+  logic signed [       TRIM_W-1:0] applied_trim;
 
   // Tick datapath
-  logic                      frac_carry;
-  logic        [ FRAC_W-1:0] frac_sum;
-  logic                      lo_carry_base;
-  logic        [ WORD_W-1:0] lo_sum_base;
-  logic                      lo_carry_inc;
-  logic        [ WORD_W-1:0] lo_sum_inc;
-  logic                      lo_carry;
-  logic        [ WORD_W-1:0] hi_base;
-  logic        [ WORD_W-1:0] hi_base_inc;
-  logic        [ WORD_W-1:0] hi_base_inc2;
-  logic        [ FRAC_W-1:0] frac_nxt;
-  logic        [ WORD_W-1:0] ns_lo_nxt;
-  logic        [ WORD_W-1:0] ns_hi_nxt;
-  logic        [ WORD_W-1:0] ns_hi_inc_nxt;
-  logic                      step_r;
-
-  // Form addend S = value - subtrahend + 1 ns, which is value + ~subtrahend + 2
-  // A load stages the value past the adder, so that its select comes after the
-  // carry chain and not in front of it. The low word can carry 2 into the
-  // upper word.
-  assign {addend_lo_carry, addend_lo} = {{CARRY_W{1'b0}}, i_value[WORD_W-1:0]}
-      + {{CARRY_W{1'b0}}, ~i_subtrahend[WORD_W-1:0]} + SUM_W'(2);
-  assign addend_hi = i_value[NS_W-1:WORD_W] + ~i_subtrahend[NS_W-1:WORD_W];
-
-  // Stage the addend
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_request_r <= 1'b0;
-      stage_load_r    <= 1'b0;
-    end else begin
-      stage_request_r <= i_request;
-      stage_load_r    <= i_load;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage_addend_r <= i_load_pick ? i_value : {addend_hi, addend_lo};
-    stage_carry_r  <= i_load_pick ? '0 : addend_lo_carry;
-  end
-
-  // Drop steps of zero, which leave S at 1 ns, while a load always lands
-  always_comb begin
-    case (stage_carry_r)
-      CARRY_W'(0): stage_zero = stage_addend_r[NS_W-1:WORD_W] == '0;
-      CARRY_W'(1): stage_zero = stage_addend_r[NS_W-1:WORD_W] == '1;
-      default: stage_zero = stage_addend_r[NS_W-1:WORD_W] == ~ONE_NS;
-    endcase
-    stage_zero = stage_zero && stage_addend_r[WORD_W-1:0] == ONE_NS;
-  end
-
-  assign stage_valid = stage_request_r & (stage_load_r | ~stage_zero);
+  logic                            frac_carry;
+  logic        [       FRAC_W-1:0] frac_sum;
+  logic                            lo_carry_base;
+  logic        [       WORD_W-1:0] lo_sum_base;
+  logic                            lo_carry_inc;
+  logic        [       WORD_W-1:0] lo_sum_inc;
+  logic                            lo_carry;
+  logic        [       WORD_W-1:0] hi_base;
+  logic        [       WORD_W-1:0] hi_base_inc;
+  logic        [       WORD_W-1:0] hi_base_inc2;
+  logic        [       FRAC_W-1:0] frac_nxt;
+  logic        [       WORD_W-1:0] ns_lo_nxt;
+  logic        [       WORD_W-1:0] ns_hi_nxt;
+  logic        [       WORD_W-1:0] ns_hi_inc_nxt;
+  logic                            step_r;
 
   // Pick the upper word candidates of this tick
   assign hi_base = land_r ? land_hi_r : ns_hi_r;
@@ -126,14 +73,14 @@ module odc_time_counter
   // Prepare the upper candidates from the word this tick leaves. The low
   // addend's carry enters here, a load starts from zero, and the carry of this
   // tick moves the candidate up by one.
-  assign cand_base = stage_load_r ? '0 : hi_base;
-  assign cand_carry_inc = stage_carry_r + CARRY_W'(1);
-  assign cand_sum = cand_base + stage_addend_r[NS_W-1:WORD_W] + WORD_W'(stage_carry_r);
-  assign cand_sum_inc = cand_base + stage_addend_r[NS_W-1:WORD_W] + WORD_W'(cand_carry_inc);
-  assign cand_carry = lo_carry & ~stage_load_r;
+  assign cand_base = i_stage.load ? '0 : hi_base;
+  assign cand_carry_inc = i_stage.carry + STAGE_CARRY_W'(1);
+  assign cand_sum = cand_base + i_stage.addend[NS_W-1:WORD_W] + WORD_W'(i_stage.carry);
+  assign cand_sum_inc = cand_base + i_stage.addend[NS_W-1:WORD_W] + WORD_W'(cand_carry_inc);
+  assign cand_carry = lo_carry & ~i_stage.load;
 
   assign land_hi_nxt = cand_carry ? cand_sum_inc : cand_sum;
-  assign addend_lo_nxt = stage_valid ? stage_addend_r[WORD_W-1:0] : ONE_NS;
+  assign addend_lo_nxt = i_stage.land ? i_stage.addend[WORD_W-1:0] : ONE_NS;
 
   // Land the staged request
   always_ff @(posedge i_clk) begin
@@ -143,8 +90,8 @@ module odc_time_counter
       addend_lo_r <= ONE_NS;
       step_r      <= 1'b0;
     end else begin
-      land_r      <= stage_valid;
-      land_load_r <= stage_valid & stage_load_r;
+      land_r      <= i_stage.land;
+      land_load_r <= i_stage.land & i_stage.load;
       addend_lo_r <= addend_lo_nxt;
       step_r      <= land_r;
     end
@@ -214,8 +161,8 @@ module odc_time_counter
   logic [1:0] sva_landing_r;
 
   always_ff @(posedge i_clk) begin
-    sva_request_r <= {sva_request_r[0], stage_valid};
-    sva_landing_r <= i_rst_n ? {sva_landing_r[0], stage_valid} : '0;
+    sva_request_r <= {sva_request_r[0], i_stage.land};
+    sva_landing_r <= i_rst_n ? {sva_landing_r[0], i_stage.land} : '0;
   end
 
   a_step_only_on_request :

@@ -90,6 +90,7 @@ module odc_top
   logic        [ MAX_LATCH-1:0] latch_ptp;
   logic                         pair_dg;
   pair_arm_t                    pair_arm;
+  time_stage_t                  ptp_stage;
 
   // Host interface
   odc_regs #(
@@ -126,15 +127,18 @@ module odc_top
   );
 
   // Time base
-  odc_timebase u_timebase (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_reg_req(reg_req),
-      .o_reg_rsp(reg_rsp[SLV_TIMEBASE]),
-      .i_trim   (trim),
-      .i_offset (offset),
-      .o_time   (sys_time),
-      .o_step   (time_step)
+  odc_timebase #(
+      .PTP_EN(PTP_EN)
+  ) u_timebase (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_reg_req  (reg_req),
+      .o_reg_rsp  (reg_rsp[SLV_TIMEBASE]),
+      .i_trim     (trim),
+      .i_offset   (offset),
+      .o_time     (sys_time),
+      .o_step     (time_step),
+      .o_ptp_stage(ptp_stage)
   );
 
   // Arithmetic sequencer
@@ -324,6 +328,7 @@ module odc_top
       .i_step      (time_step),
       .i_sync0_rise(sync0_rise),
       .i_pair_arm  (pair_arm),
+      .i_ptp_stage (ptp_stage),
       .o_ptp_time  (ptp_time),
       .o_ptp_step  (ptp_step),
       .o_latch_ptp (latch_ptp),
