@@ -61,8 +61,9 @@ A landed PTP load or step raises the PTP step strobe for one clock, clock
 c + 3. It reaches the LATCH unit and the time pair and nothing else: it does
 not disarm a SYNC compare, does not discard a port measurement, and raises no
 ``IRQ_STEP``. A system load or step does not move PTP time, and a PTP load or
-step does not move system time. Both can land in one clock, each in its own
-counter.
+step does not move system time. The two counters share the request pipeline
+of the time base, and the register path carries one request per clock, so a
+system request and a PTP request never land in one clock.
 
 Reading PTP time
 ~~~~~~~~~~~~~~~~
@@ -211,8 +212,6 @@ half after one step.
    * - A ``SYNC0`` rise and a ``NOW`` arm while a ``SYNC0`` arm waits
      - The ``NOW`` arm takes the pair, ARMED is cleared and the rise takes
        nothing
-   * - A system and a PTP step strobe
-     - Each counter lands its own request, STALE is set once if VALID was set
 
 LATCH inputs in the PTP domain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
