@@ -36,6 +36,14 @@ port that changes speed, a whole ring with nothing coming back, and a break
 next to the master. The budgets were recomputed and hold. CR-1 to CR-5 are its
 findings.
 
+The second time domain was reviewed the same way before its RTL was written, by
+a reviewer who had no part in it and worked cases through the addition and the
+units it touches: a pair armed from both sides, two software stacks sharing the
+staging register and the snapshot, a pair taken just before a step, and the
+area of the addition against its own shares. The trim path and the pair
+captures add no carry chain, and the addition adds no sequencer job. PT-1 to
+PT-4 are its findings.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -346,3 +354,52 @@ findings.
        only followers processed before it get the carried time.
      - ``line_ring_master_def`` (break between the master's first port and
        the reference, with the accuracy and error checks)
+   * - PT-1
+     - A pair armed from both sides is lost or torn. The PTP stack arms a
+       ``SYNC0`` pair by APB and a datagram ``NOW`` arm replaces it before the
+       edge, or the host reads ``PAIR_SYS``, a datagram arm takes a new pair
+       and the host reads ``PAIR_PTP`` of the new one with VALID still set.
+     - High
+     - One side owns the pair: ``PAIR_DG`` in ``PTP_CTRL`` gives it to
+       datagrams and host arms are then ignored, otherwise datagram arms are
+       ignored and counted. ``PAIR_STATUS`` sits at the lowest address of the
+       pair block.
+     - ``ptp_owner_def`` (host and datagram arms in one clock under each
+       owner, an arm of the other side while the owner reads, a committed arm
+       dropped after an owner change), ``ptp_dg_access_def`` (a datagram read
+       of the whole pair block), the pair proof ``ptp/odc_ptp_pair.sby``
+   * - PT-2
+     - Two software stacks share one staging register and one snapshot. A
+       ``PTP_STEP_LO`` write, the DC driver's ``OFFSET`` pair and then
+       ``PTP_STEP_HI`` step PTP time by a value 4.29 s off, a read of another
+       64-bit register between ``PTP_TIME`` low and high tears it, and a
+       read-modify-write of ``LATCH_CTRL`` by both stacks loses a write.
+     - Medium
+     - The PTP block has its own staging register and snapshot, and every bit
+       that the PTP stack writes, the LATCH domain bits included, is in
+       ``PTP_CTRL``.
+     - ``ptp_access_mix_def`` and ``_min`` (PTP 64-bit accesses interleaved
+       with 64-bit accesses of other registers both ways, against the model)
+   * - PT-3
+     - A taken pair silently outlives a later step. A frame writes ``OFFSET``
+       and arms ``NOW``, the arm commits before the offset step lands, and the
+       pair holds system time from before the step with nothing to mark it.
+       The same after any later step of either domain.
+     - Medium
+     - A sticky STALE bit is set by every load or step of either domain that
+       lands while VALID is set, and an arm clears it. A datagram arm acts in
+       clock F + 8, the latest clock of the frame's own offset step.
+     - ``ptp_pair_steps_def`` (STALE from a host load, a host step, a host
+       ``OFFSET`` write, a PTP load and a PTP step, cleared by an arm, and
+       captures in the clock of each strobe and the clock before),
+       ``ptp_stale_dg_def`` (the frame that writes ``OFFSET`` and arms
+       ``NOW``, and a datagram offset step after a capture)
+   * - PT-4
+     - The 2,300-cell allowance is smaller than the plan's own shares, before
+       arm staging, trim saturation and the interrupt and ID bits.
+     - Medium
+     - The allowance is 2,600 cells with the second staging and snapshot, and
+       the PTP counter shares the time base's request pipeline and step
+       staging.
+     - ``make synth``: 2,460 cells for the addition in the default build
+       (README, Area and timing)
