@@ -101,6 +101,10 @@ class odc_frame_model;
   logic [31:0] fwd_default;
   bit          reference;
 
+  // PAIR_DG of the PTP domain, set by the environment: a byte at 0x444 is
+  // then the frame's pair arm and not an ignored write
+  bit          pair_dg;
+
   // Orientation, links and the stale delay
   odc_ring_model ring;
 
@@ -350,6 +354,7 @@ class odc_frame_model;
   // Return to the state after reset
   function void reset();
     reference = 1'b0;
+    pair_dg = 1'b0;
     id_value = '0;
     time_on_path = '0;
     id_known = 1'b0;
@@ -926,6 +931,9 @@ class odc_frame_model;
     if (word >= 12'h208 && word <= 12'h234) return 1'b0;
     if (word >= 12'h300 && word <= 12'h304) return 1'b0;
     if (word >= 12'h310 && word <= 12'h330) return 1'b0;
+    if (word >= 12'h400 && word <= 12'h410) return 1'b0;
+    if (word >= 12'h418 && word <= 12'h424) return 1'b0;
+    if (word >= 12'h440 && word <= 12'h458) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1357,7 +1365,7 @@ class odc_frame_model;
       end else if (ring_en && addr >= REG_RING && addr < REG_RING + 4) begin
         stage_ring[addr[1:0]] = wdata;
         stage_ring_mask[addr[1:0]] = 1'b1;
-      end else begin
+      end else if (!(pair_dg && addr == REG_PAIR_ARM)) begin
         if (dg_ignored != 16'hFFFF) dg_ignored++;
         dg_error(7, at_edge);
       end

@@ -29,6 +29,7 @@ typedef struct {
   longint unsigned edge_clock;
   ts_t             value;
   bit              value_known;
+  bit              ptp_domain;
 } odc_latch_stamp_t;
 
 class odc_latch_model;
@@ -45,6 +46,10 @@ class odc_latch_model;
   bit                      fine_en;
   odc_time_model           time_base;
 
+  // PTP counter, null without PTP_EN, and the domain bits of PTP_CTRL
+  odc_time_model           ptp_time;
+  logic              [1:0] ptp_domain;
+
   // Registers
   logic              [1:0] continuous;
   bit                      armed                     [NUM_LATCH_SLOTS];
@@ -55,6 +60,7 @@ class odc_latch_model;
   bit                      overrun                   [NUM_LATCH_SLOTS];
   bit                      stepped                   [NUM_LATCH_SLOTS];
   bit                      stepped_known             [NUM_LATCH_SLOTS];
+  bit                      domain                    [NUM_LATCH_SLOTS];
 
   // Slot conversions: busy from the clock after the edge to the result clock
   bit                      busy                      [NUM_LATCH_SLOTS];
@@ -97,6 +103,7 @@ class odc_latch_model;
   // Reset released so that clock first_edge is the first clock after it
   function void reset(longint unsigned first_edge);
     continuous = '0;
+    ptp_domain = '0;
     for (int s = 0; s < NUM_LATCH_SLOTS; s++) begin
       armed[s] = 1'b0;
       stamp[s] = '0;
@@ -106,6 +113,7 @@ class odc_latch_model;
       overrun[s] = 1'b0;
       stepped[s] = 1'b0;
       stepped_known[s] = 1'b1;
+      domain[s] = 1'b0;
       busy[s] = 1'b0;
       granted[s] = 1'b0;
       request_clock[s] = 0;
@@ -164,10 +172,12 @@ class odc_latch_model;
     rr_last = RR_LATCH0 - 1;
   endfunction
 
-  // Step strobe in a clock of [from_clock, to_clock]
-  function bit step_in(longint unsigned from_clock, longint unsigned to_clock);
-    foreach (time_base.strobe_edges[i]) begin
-      if (time_base.strobe_edges[i] >= from_clock && time_base.strobe_edges[i] <= to_clock)
+  // Step strobe of one domain in a clock of [from_clock, to_clock]
+  function bit step_in(longint unsigned from_clock, longint unsigned to_clock, bit ptp = 1'b0);
+    odc_time_model clock_base;
+    clock_base = ptp ? ptp_time : time_base;
+    foreach (clock_base.strobe_edges[i]) begin
+      if (clock_base.strobe_edges[i] >= from_clock && clock_base.strobe_edges[i] <= to_clock)
         return 1'b1;
     end
     return 1'b0;
@@ -206,7 +216,8 @@ class odc_latch_model;
     stamp_known[s] = converting[s].value_known;
     stamp_edge[s] = converting[s].edge_clock;
     fresh[s] = 1'b1;
-    stepped[s] = step_in(converting[s].edge_clock + 1, r);
+    stepped[s] = step_in(converting[s].edge_clock + 1, r, converting[s].ptp_domain);
+    domain[s] = converting[s].ptp_domain;
     stepped_known[s] = blur_until[s] == 0;
     busy[s] = 1'b0;
     granted[s] = 1'b0;
@@ -219,6 +230,7 @@ class odc_latch_model;
   function bit take_edge(int s, longint unsigned k, logic [3:0] code);
     logic [95:0] now;
     ts_t raw;
+    bit ptp;
     edges_seen++;
     if (!continuous[s/2]) armed[s] = 1'b0;
     if (busy[s]) begin
@@ -226,7 +238,8 @@ class odc_latch_model;
       edges_dropped++;
       return 1'b1;
     end
-    now = time_base.at(k);
+    ptp = ptp_time != null && ptp_domain[s/2];
+    now = ptp ? ptp_time.at(k) : time_base.at(k);
     raw = {now[95:32], now[31:24]};
     busy[s] = 1'b1;
     granted[s] = 1'b0;
@@ -236,7 +249,8 @@ class odc_latch_model;
     converting[s].slot = s;
     converting[s].edge_clock = k;
     converting[s].value = convert(raw, fine_en ? code : 4'(NO_FINE_CODE));
-    converting[s].value_known = time_base.known(k);
+    converting[s].value_known = ptp ? ptp_time.known(k) : time_base.known(k);
+    converting[s].ptp_domain = ptp;
     if (k >= contended_from && k <= contended_to) begin
       result_clock[s] = k + BOUND;
       blur_until[s]   = k + BOUND;
@@ -262,6 +276,10 @@ class odc_latch_model;
             armed[2*n+1] = 1'b1;
           end
         end
+      end
+      REG_PTP_CTRL: begin
+        if (ptp_time != null && item.strb[0])
+          for (int n = 0; n < int'(num_latch); n++) ptp_domain[n] = item.data[n];
       end
       default: ;
     endcase
@@ -344,6 +362,7 @@ class odc_latch_model;
       value[4+s] = overrun[s];
       value[8+s] = armed[s];
       value[12+s] = stepped[s];
+      value[16+s] = domain[s];
     end
     return value;
   endfunction
@@ -378,6 +397,7 @@ class odc_latch_model;
           care[s] = 1'b0;
           care[12+s] = 1'b0;
         end
+        if (open) care[16+s] = 1'b0;
         if (!stepped_known[s]) care[12+s] = 1'b0;
       end
       if (word == REG_LATCH_FRAC && (open || !stamp_known[s])) care[8*s+:8] = '0;

@@ -195,11 +195,13 @@ class odc_host_model;
   bit                     loop_diff_en;
   bit                     gbe_en;
   bit                     ring_en;
+  bit                     ptp_en;
   logic            [31:0] fwd_default;
 
   odc_time_model          time_base;
   odc_ring_model          ring;
   odc_latch_model         latch;
+  odc_ptp_model           ptp;
 
   // Host interface registers
   logic            [ 1:0] ctrl;
@@ -266,7 +268,8 @@ class odc_host_model;
 
   function new(int unsigned num_ports, bit sync1_en, int unsigned num_latch, bit fine_en,
                bit holdover_en, bit loop_diff_en, bit gbe_en = 1'b1, bit ring_en = 1'b1,
-               logic [31:0] fwd_default = 32'h0, logic [31:0] rfwd_default = 32'h0);
+               logic [31:0] fwd_default = 32'h0, logic [31:0] rfwd_default = 32'h0,
+               bit ptp_en = 1'b0);
     this.num_ports = num_ports;
     this.sync1_en = sync1_en;
     this.num_latch = num_latch;
@@ -275,10 +278,13 @@ class odc_host_model;
     this.loop_diff_en = loop_diff_en;
     this.gbe_en = gbe_en;
     this.ring_en = ring_en;
+    this.ptp_en = ptp_en;
     this.fwd_default = fwd_default;
     ring = new(num_ports, ring_en, loop_diff_en, gbe_en, rfwd_default);
     time_base = new();
     latch = new(num_latch, fine_en, time_base);
+    ptp = new(ptp_en, num_latch, time_base);
+    if (ptp_en) latch.ptp_time = ptp.counter;
     servo = new(holdover_en);
     reset(0);
   endfunction
@@ -288,6 +294,7 @@ class odc_host_model;
   function void reset(longint unsigned first_edge);
     time_base.reset(first_edge);
     latch.reset(first_edge);
+    ptp.reset(first_edge);
     ring.reset();
     ring.link_sample(first_edge, 4'hF);
     query_edge = first_edge;
@@ -352,6 +359,7 @@ class odc_host_model;
     value[11] = loop_diff_en;
     value[12] = gbe_en;
     value[13] = ring_en;
+    value[14] = ptp_en;
     value[23:16] = SPEC_VERSION;
     value[31:24] = SPEC_ID_MAGIC;
     return value;
@@ -371,6 +379,9 @@ class odc_host_model;
     if (word >= 12'h210 && word <= 12'h234) return 1'b1;
     if (word == 12'h300 || word == 12'h304) return 1'b1;
     if (word >= 12'h310 && word <= 12'h330) return 1'b1;
+    if (word >= 12'h400 && word <= 12'h410) return 1'b1;
+    if (word >= 12'h418 && word <= 12'h424) return 1'b1;
+    if (word >= 12'h440 && word <= 12'h458) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -400,6 +411,7 @@ class odc_host_model;
     mask[IRQ_LATCH_OVERRUN] = num_latch >= 1;
     mask[IRQ_SPEED] = gbe_en;
     mask[IRQ_LINK] = ring_en;
+    mask[IRQ_PAIR] = ptp_en;
     return mask;
   endfunction
 
@@ -432,6 +444,7 @@ class odc_host_model;
     while (dg_writes.size() != 0 && dg_writes[0].path_edge < x)
     apply_dg_write(dg_writes.pop_front());
     if (x > servo_clock) servo_run(x - 1);
+    ptp_settle(x);
     while (irq_events.size() != 0 && irq_events[0].edge_number < x) begin
       irq_event_t item;
       item = irq_events.pop_front();
@@ -441,6 +454,13 @@ class odc_host_model;
       irq_status |= irq_unknown & irq_built();
       irq_unknown = '0;
     end
+  endfunction
+
+  // Run the pair up to clock x and take its IRQ_PAIR events
+  function void ptp_settle(longint unsigned x);
+    ptp.settle(x);
+    while (ptp.irq_clocks.size() != 0)
+      add_irq_event(ptp.irq_clocks.pop_front(), NUM_IRQ'(1) << IRQ_PAIR);
   endfunction
 
   // Expected o_irq in clock x, with known = 0 where it cannot be predicted
@@ -564,6 +584,7 @@ class odc_host_model;
   function logic [63:0] peek_group(logic [11:3] group, longint unsigned x);
     settle(x);
     query_edge = x;
+    if (group[11:7] == PTP_BLOCK) return ptp.group_value(group, x);
     return {word_value({group, 3'b100}), word_value({group, 3'b000})};
   endfunction
 
@@ -584,6 +605,11 @@ class odc_host_model;
     care   = '1;
     slverr = !mapped(word);
     if (slverr) return;
+
+    if (word[11:7] == PTP_BLOCK) begin
+      data = ptp.read(word, x);
+      return;
+    end
 
     if (is_reg64(group)) begin
       value64 = group_value(group, x, known);
@@ -721,6 +747,7 @@ class odc_host_model;
   function void dg_start_of_frame(longint unsigned n);
     settle(n);
     if (dg_frame_open) begin
+      ptp.datagram_abort();
       dg_status[3] = 1'b1;
       irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
     end
@@ -772,7 +799,7 @@ class odc_host_model;
     end else if (ring_en && addr[11:2] == REG_RING[11:2]) begin
       dg_ring_data[8*addr[1:0]+:8] = data;
       dg_ring_strb[addr[1:0]] = 1'b1;
-    end else begin
+    end else if (addr != REG_PAIR_ARM || !ptp.datagram_arm_byte(data, n)) begin
       datagram_ignored(1, n + DG_STATUS_WINDOW);
     end
   endfunction
@@ -785,6 +812,7 @@ class odc_host_model;
 
     // A byte in the clock of the frame end that makes an access goes first
     clock = dg_compete.exists(n + 1) ? n + 2 : n + 1;
+    ptp.datagram_frame_end(ok, n);
     if (!ok) begin
       dg_status[2] = 1'b1;
       irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
@@ -843,6 +871,13 @@ class odc_host_model;
                 word[2] ? {strb, 4'h0} : {4'h0, strb});
     else servo_run(x);
     if (slverr) return;
+
+    // PTP block, with its own staging
+    if (word[11:7] == PTP_BLOCK) begin
+      if (ptp_en && word == REG_PTP_CTRL) latch.write(word, data, strb, x);
+      void'(ptp.write(word, data, strb, x));
+      return;
+    end
 
     // Stage low words and forward whole groups
     if (is_reg64(group)) begin
