@@ -123,6 +123,7 @@ module tb_top;
   `include "tests_irq.svh"
   `include "tests_gbe.svh"
   `include "tests_ring.svh"
+  `include "tests_ptp.svh"
 
   // Run the test named by +TEST
   initial begin
@@ -154,6 +155,7 @@ module tb_top;
     if (!found) run_irq_test(test_name, found);
     if (!found) run_gbe_test(test_name, found);
     if (!found) run_ring_test(test_name, found);
+    if (!found) run_ptp_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
     clk_rst.clocks(4);

@@ -317,6 +317,7 @@ function automatic logic [31:0] frame_id_value();
   value[11] = LOOP_DIFF_EN;
   value[12] = GBE_EN;
   value[13] = RING_EN;
+  value[14] = ptp_build();
   value[23:16] = SPEC_VERSION;
   value[31:24] = SPEC_ID_MAGIC;
   return value;
@@ -2834,10 +2835,13 @@ task automatic frame_group_unmapped();
     covered = 1'b0;
     foreach (GROUP_FRAME_SIDE[j]) if (GROUP_FRAME_SIDE[j][11:3] == bases[i][11:3]) covered = 1'b1;
     foreach (GROUP_HOST_SIDE[j]) if (GROUP_HOST_SIDE[j][11:3] == bases[i][11:3]) covered = 1'b1;
+
+    // The PTP groups 0x410 and 0x458 are read by the PTP tests
+    if (bases[i][11:7] == PTP_BLOCK) covered = 1'b1;
     chk.check(covered, $sformatf("partly mapped group 0x%03h is read", bases[i]));
     chk.note($sformatf("partly mapped group 0x%03h", bases[i]));
   end
-  chk.check_eq("partly mapped groups in the register map", bases.size(), 7);
+  chk.check_eq("partly mapped groups in the register map", bases.size(), 9);
   frame_group_frame_side();
   frame_group_host_side();
 endtask

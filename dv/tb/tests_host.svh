@@ -46,7 +46,7 @@ end
 
 function automatic void host_model_new();
   hmodel = new(NUM_PORTS, SYNC1_EN, NUM_LATCH, FINE_EN, HOLDOVER_EN, LOOP_DIFF_EN, GBE_EN,
-               RING_EN, FWD_DEFAULT, RFWD_DEFAULT);
+               RING_EN, FWD_DEFAULT, RFWD_DEFAULT, ptp_build());
 endfunction
 
 // Reset the block and the model; returns at the drive point of the first
@@ -168,9 +168,10 @@ task automatic host_id();
   logic [31:0] expected;
   host_start();
   expected = (NUM_PORTS == 4 && SYNC1_EN && NUM_LATCH == 2 && FINE_EN && HOLDOVER_EN &&
-              LOOP_DIFF_EN && GBE_EN && RING_EN) ? 32'hDC12_3F24 :
+              LOOP_DIFF_EN && GBE_EN && RING_EN && ptp_build()) ? 32'hDC13_7F24 :
              (NUM_PORTS == 1 && !SYNC1_EN && NUM_LATCH == 0 && !FINE_EN && !HOLDOVER_EN &&
-              !LOOP_DIFF_EN && !GBE_EN && !RING_EN) ? 32'hDC12_0001 : hmodel.id_value();
+              !LOOP_DIFF_EN && !GBE_EN && !RING_EN && !ptp_build()) ? 32'hDC13_0001 :
+             hmodel.id_value();
   host_read(REG_ID, data, "ID");
   chk.check_eq("ID against the specification's build value", data, expected);
   for (int low = 1; low < 4; low++) host_read_only(REG_ID | 12'(low), "ID with paddr[1:0] set");

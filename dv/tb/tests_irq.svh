@@ -299,6 +299,15 @@ task automatic irq_all();
   irq_write_only(REG_LINK, 32'h0000_0F00);
   irq_check_source(IRQ_LINK, RING_EN, "IRQ_LINK");
 
+  chk.note("IRQ_PAIR from a NOW pair, o_irq three clocks after the arm's clock");
+  irq_quiet();
+  irq_write_only(REG_IRQ_ENABLE, 32'(1) << IRQ_PAIR);
+  irq_write(REG_PAIR_ARM, 32'h0, path);
+  irq_expect(path + 2, 1'b0, "pair taken, two clocks after the arm");
+  irq_expect(path + 3, ptp_build(), "pair taken, three clocks after the arm");
+  irq_write_only(REG_IRQ_ENABLE, 32'h0);
+  irq_check_source(IRQ_PAIR, ptp_build(), "IRQ_PAIR");
+
   chk.note("o_irq is the OR of every enabled and pending bit");
   irq_write_only(REG_CTRL, 32'h0);
   irq_quiet();
