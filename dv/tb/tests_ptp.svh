@@ -253,17 +253,26 @@ task automatic ptp_dg_arm_frame(bit mode, bit ok, output longint unsigned frame_
   ptp_frame_end(ok, frame_end);
 endtask
 
-// PTP time over more than a millisecond at trim zero and at both clamps
+// PTP time over a millisecond at trim zero and at each clamp
+localparam longint unsigned PTP_MS_CLOCKS = 533_334;
+
+task automatic ptp_rate_segment(string what);
+  longint unsigned first;
+  first = tb_if.cycle;
+  while (tb_if.cycle < first + PTP_MS_CLOCKS) begin
+    clk_rst.clocks(4000 + $urandom_range(0, 7));
+    ptp_read_time(what, tb_if.cycle[0]);
+  end
+  chk.note($sformatf("%s: PTP time compared over %0d clocks", what, tb_if.cycle - first));
+endtask
+
 task automatic ptp_rate();
   logic [31:0] trims[$];
   ptp_start();
   chk.note("PTP time after reset, trim zero");
   ptp_read_time("after reset");
   host_read_only(REG_PTP_TRIM, "PTP_TRIM after reset");
-  for (int n = 0; n < 46; n++) begin
-    clk_rst.clocks(4000 + $urandom_range(0, 7));
-    ptp_read_time("trim zero", n[0]);
-  end
+  ptp_rate_segment("trim zero");
 
   chk.note("trim writes saturated from beyond each clamp");
   trims = '{
@@ -299,20 +308,13 @@ task automatic ptp_rate();
   chk.note("upper clamp from a write beyond it");
   host_write(REG_PTP_TRIM, 32'h0FFF_FFFF, 4'hF, "PTP_TRIM beyond the upper clamp");
   host_read_only(REG_PTP_TRIM, "PTP_TRIM at the upper clamp");
-  for (int n = 0; n < 45; n++) begin
-    clk_rst.clocks(4000 + $urandom_range(0, 7));
-    ptp_read_time("upper clamp", n[0]);
-  end
+  ptp_rate_segment("upper clamp");
 
   chk.note("lower clamp from a write beyond it");
   host_write(REG_PTP_TRIM, 32'hF000_0001, 4'hF, "PTP_TRIM beyond the lower clamp");
   host_read_only(REG_PTP_TRIM, "PTP_TRIM at the lower clamp");
-  for (int n = 0; n < 45; n++) begin
-    clk_rst.clocks(4000 + $urandom_range(0, 7));
-    ptp_read_time("lower clamp", n[0]);
-  end
+  ptp_rate_segment("lower clamp");
   host_read_time("system time unmoved by the PTP trim");
-  chk.check(tb_if.cycle > 540_000, $sformatf("run of %0d clocks covers 1 ms", tb_if.cycle));
   ptp_finish();
 endtask
 
@@ -1207,16 +1209,18 @@ task automatic ptp_reset();
   host_write(REG_PTP_STEP_LO, 32'h0000_1234, 4'hF, "PTP_STEP_LO staged");
   host_read_only(REG_PTP_TIME_LO, "snapshot taken");
 
+  // Give the pair back to datagrams before F + 8, so that an arm that
+  // outlived the reset would act
   chk.note("reset with a datagram arm between its commit and F + 8");
   ptp_dg_arm_frame(PAIR_NOW, 1'b1, frame_end);
-  clk_rst.clocks(2);
-  ptp_watch_on = 1'b0;
-  host_setup_in_reset(1'b0, REG_PTP_TIME_LO, 32'h0, 1, 3, "PTP_TIME_LO in the first clock");
-  ptp_watch_on = 1'b1;
+  host_setup_in_reset(1'b0, REG_PTP_TIME_LO, 32'h0, 1, 1, "PTP_TIME_LO in the first clock");
+  ptp_set_owner(1'b1);
+  chk.check(apb.last.done_edge - 1 < frame_end + 7, "PAIR_DG written back before F + 8");
   host_read_only(REG_PTP_TIME_HI, "PTP_TIME_HI");
   host_read_only(REG_PTP_TIME_FRAC, "PTP_TIME_FRAC");
   clk_rst.clocks(12);
   ptp_expect_status(5'b00000, "no pair after reset");
+  ptp_set_owner(1'b0);
   ptp_read_pair("after reset");
   host_read_only(REG_PTP_CTRL, "PTP_CTRL after reset");
   host_read_only(REG_PTP_TRIM, "PTP_TRIM after reset");
