@@ -835,16 +835,51 @@ task automatic ptp_pair_steps();
   host_write(REG_PTP_TRIM, 32'h0000_4000, 4'hF, "PTP_TRIM");
   clk_rst.clocks(6);
   ptp_expect_status(5'b00010, "no STALE after zero steps");
+  ptp_finish();
+endtask
 
-  chk.note("STALE from a datagram offset step");
-  ptp_arm(PAIR_NOW, "pair");
-  ptp_open_frame();
-  for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(b + 1));
-  ptp_frame_end(1'b1, frame_end);
-  host_wait_known();
-  ptp_expect_status(5'b00110, "STALE after the datagram offset step");
-  ptp_read_pair("pair after the datagram offset step");
-  host_read_time("system time after the datagram offset step");
+// STALE from the offset step of a datagram commit, without and with an arm
+// of the same frame
+task automatic ptp_stale_dg();
+  longint unsigned frame_end;
+  ptp_start();
+  host_write(REG_IRQ_ENABLE, (32'(1) << IRQ_PAIR) | (32'(1) << IRQ_STEP), 4'hF, "IRQs enabled");
+  for (int n = 0; n < 3; n++) begin
+    chk.note("STALE from a datagram offset step");
+    ptp_set_owner(1'b0);
+    ptp_arm(PAIR_NOW, "pair");
+    ptp_open_frame();
+    for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(b + 1 + 16 * n));
+    ptp_frame_end(1'b1, frame_end);
+    clk_rst.clocks(12);
+    host_wait_known();
+    ptp_expect_status(5'b00110, "STALE after the datagram offset step");
+    ptp_read_pair("pair after the datagram offset step");
+    host_read_time("system time after the datagram offset step");
+
+    chk.note("a datagram offset step while a SYNC0 arm waits sets no STALE");
+    ptp_arm(PAIR_SYNC0, "SYNC0 arm");
+    ptp_open_frame();
+    for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(b + 2 + 16 * n));
+    ptp_frame_end(1'b1, frame_end);
+    clk_rst.clocks(12);
+    host_wait_known();
+    ptp_expect_status(5'b01001, "armed after the datagram offset step");
+
+    chk.note("a frame's own NOW arm after its offset step, then the next frame's step");
+    ptp_set_owner(1'b1);
+    ptp_dg_arm_frame(PAIR_NOW, 1'b1, frame_end, hmodel.offset + 64'h100, 1'b1);
+    clk_rst.clocks(12);
+    host_wait_known();
+    ptp_expect_status(5'b00010, "own step, not STALE");
+    ptp_open_frame();
+    for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(b + 3 + 16 * n));
+    ptp_frame_end(1'b1, frame_end);
+    clk_rst.clocks(12);
+    host_wait_known();
+    ptp_expect_status(5'b00110, "STALE after the next frame's offset step");
+  end
+  host_read_only(REG_IRQ_STATUS, "IRQ_STATUS");
   ptp_finish();
 endtask
 
@@ -1246,6 +1281,7 @@ task automatic run_ptp_test(string name, output bit found);
     "ptp_pair_now": ptp_pair_now();
     "ptp_pair_sync0": ptp_pair_sync0();
     "ptp_pair_steps": ptp_pair_steps();
+    "ptp_stale_dg": ptp_stale_dg();
     "ptp_owner": ptp_owner_test();
     "ptp_latch": ptp_latch();
     "ptp_dg_access": ptp_dg_access();
