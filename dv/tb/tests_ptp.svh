@@ -1,10 +1,8 @@
 // Otley-DC PTP time domain tests
 
-// PTP_EN of the block under test. The testbench instantiates the top level
-// without the parameter until it carries one, so the top level's default of
-// one holds.
+// PTP_EN of the block under test
 function automatic bit ptp_build();
-  return 1'b1;
+  return PTP_EN;
 endfunction
 
 localparam logic [31:0] PTP_TRIM_MAX = 32'(TRIM_CLAMP_MAX);
