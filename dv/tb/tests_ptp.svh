@@ -33,18 +33,36 @@ bit              ptp_watch_on = 1'b0;
 int unsigned     ptp_dg_bytes_checked;
 longint unsigned ptp_rises[$];
 logic            ptp_sync0_last;
+longint unsigned ptp_last_end;
+longint unsigned ptp_last_sof;
+
+bit              ptp_monitor_on = 1'b0;
 
 // Give the pair model o_sync0 of every clock out of reset, and note each rise
-always @(posedge clk) begin
-  if (ptp_watch_on && hmodel != null && tb_if.rst_n === 1'b1) begin
-    hmodel.ptp.sync0_sample(tb_if.cycle + 1, tb_if.sync0);
-    if (tb_if.sync0 === 1'b1 && ptp_sync0_last !== 1'b1) ptp_rises.push_back(tb_if.cycle + 1);
+task automatic ptp_monitor();
+  forever begin
+    @(posedge clk);
+    if (ptp_watch_on && hmodel != null && tb_if.rst_n === 1'b1) begin
+      hmodel.ptp.sync0_sample(tb_if.cycle + 1, tb_if.sync0);
+      if (tb_if.sync0 === 1'b1 && ptp_sync0_last !== 1'b1) ptp_rises.push_back(tb_if.cycle + 1);
+    end
+    ptp_sync0_last = tb_if.sync0;
   end
-  ptp_sync0_last = tb_if.sync0;
-end
+endtask
+
+// Start the monitor from the first PTP test rather than as an always block,
+// which would move the random seeds of every other test's threads
+task automatic ptp_monitor_start();
+  if (ptp_monitor_on) return;
+  ptp_monitor_on = 1'b1;
+  fork
+    ptp_monitor();
+  join_none
+endtask
 
 task automatic ptp_start();
   ptp_watch_on = 1'b0;
+  ptp_monitor_start();
   host_start();
   ptp_dg_bytes_checked = 0;
   ptp_last_end = 0;
@@ -114,11 +132,6 @@ task automatic ptp_irq_pair_bit(string what);
   chk.check_eq({what, ": IRQ_PAIR in IRQ_STATUS"}, data[IRQ_PAIR], expected[IRQ_PAIR]);
 endtask
 
-task automatic ptp_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
-                         input string what = "");
-  host_write(addr, data, strb, what);
-endtask
-
 // Host write of a 64-bit register whose high word is on the path in clock x
 task automatic ptp_write64_at(longint unsigned x, logic [11:0] addr, logic [63:0] data,
                               input string what = "");
@@ -137,8 +150,6 @@ endtask
 // Open a frame no earlier than 44 clocks after the last frame end and 86
 // clocks after the last port-0 start of frame, which keeps the byte
 // interface's spacing
-longint unsigned ptp_last_end;
-longint unsigned ptp_last_sof;
 
 task automatic ptp_open_frame();
   clk_rst.drive_point();
@@ -766,22 +777,25 @@ endtask
 task automatic ptp_pair_steps();
   longint unsigned c;
   longint unsigned frame_end;
+  ptp_step_kind_e  step_kind;
   ptp_start();
   host_write(REG_IRQ_ENABLE, (32'(1) << IRQ_PAIR) | (32'(1) << IRQ_STEP), 4'hF, "IRQs enabled");
   host_write64(REG_PTP_LOAD_LO, 64'h0000_0100_0000_0000, "PTP load");
   for (int kind = PTP_KIND_LOAD; kind <= PTP_KIND_PTP_STEP; kind++) begin
+    step_kind = ptp_step_kind_e'(kind);
+
     // A host arm is at least three clocks behind the request, so datagram
     // arms at F + 8 take the clock before the strobe
     for (int delta = -1; delta <= 1; delta++) begin
       logic [63:0] value;
       logic [11:0] addr;
       chk.note($sformatf("datagram NOW arm %0d clocks from the strobe of a %s", delta,
-                         ptp_step_kind_e'(kind).name()));
+                         step_kind.name()));
       ptp_set_owner(1'b0);
       ptp_arm(PAIR_NOW, "earlier pair");
       ptp_set_owner(1'b1);
-      addr  = ptp_request_reg(ptp_step_kind_e'(kind));
-      value = ptp_request_value(ptp_step_kind_e'(kind));
+      addr  = ptp_request_reg(step_kind);
+      value = ptp_request_value(step_kind);
       host_write(addr, value[31:0], 4'hF, "low word");
       ptp_open_frame();
       host_dg_write(REG_PAIR_ARM, 8'(PAIR_NOW));
@@ -796,30 +810,30 @@ task automatic ptp_pair_steps();
     ptp_set_owner(1'b0);
     for (int delta = 0; delta <= 1; delta++) begin
       chk.note($sformatf("host NOW arm %0d clocks from the strobe of a %s", delta,
-                         ptp_step_kind_e'(kind).name()));
+                         step_kind.name()));
       ptp_arm(PAIR_NOW, "earlier pair");
       clk_rst.drive_point();
       c = tb_if.cycle + 8;
-      ptp_request_at(ptp_step_kind_e'(kind), c);
+      ptp_request_at(step_kind, c);
       latch_write_at(longint'(c) + 3 + delta, REG_PAIR_ARM, 32'(PAIR_NOW), 4'h1, "NOW arm near the strobe");
       ptp_read_pair("pair near a strobe");
       ptp_expect_status(5'b00010, "not STALE");
     end
 
     chk.note($sformatf("STALE set by a %s after the capture, cleared by arms",
-                       ptp_step_kind_e'(kind).name()));
+                       step_kind.name()));
     ptp_arm(PAIR_NOW, "pair");
     clk_rst.clocks(20);
     ptp_expect_status(5'b00010, "valid pair");
     clk_rst.drive_point();
-    ptp_request_at(ptp_step_kind_e'(kind), tb_if.cycle + 6);
+    ptp_request_at(step_kind, tb_if.cycle + 6);
     clk_rst.clocks(4);
     ptp_expect_status(5'b00110, "STALE after the step");
     ptp_read_pair("stale pair keeps its values");
     ptp_arm(PAIR_SYNC0, "SYNC0 arm clears STALE");
     ptp_expect_status(5'b01001, "armed, STALE clear");
     clk_rst.drive_point();
-    ptp_request_at(ptp_step_kind_e'(kind), tb_if.cycle + 6);
+    ptp_request_at(step_kind, tb_if.cycle + 6);
     clk_rst.clocks(4);
     ptp_expect_status(5'b01001, "a step while armed sets no STALE");
     ptp_arm(PAIR_NOW, "NOW arm");
@@ -963,6 +977,22 @@ task automatic ptp_owner_test();
   ptp_read_pair("arm dropped at F + 8");
   host_read_only(REG_DG_IGNORED, "DG_IGNORED");
 
+  chk.note("an owner change while armed, then an arm of the new owner");
+  ptp_set_owner(1'b0);
+  ptp_arm(PAIR_SYNC0, "host SYNC0 arm");
+  ptp_set_owner(1'b1);
+  ptp_expect_status(5'b01001, "the owner change keeps ARMED");
+  ptp_dg_arm_frame(PAIR_NOW, 1'b1, frame_end);
+  clk_rst.clocks(12);
+  ptp_expect_status(5'b00010, "the datagram NOW arm replaces the host arm");
+  ptp_dg_arm_frame(PAIR_SYNC0, 1'b1, frame_end);
+  clk_rst.clocks(12);
+  ptp_set_owner(1'b0);
+  ptp_expect_status(5'b01001, "the owner change keeps the datagram arm");
+  ptp_arm(PAIR_NOW, "host NOW arm");
+  ptp_expect_status(5'b00010, "the host NOW arm replaces the datagram arm");
+  ptp_read_pair("pair after the owner changes");
+
   chk.note("an arm of the side that does not own the pair while the owner reads");
   ptp_set_owner(1'b0);
   ptp_arm(PAIR_NOW, "host pair");
@@ -1044,6 +1074,7 @@ task automatic ptp_latch();
   logic [95:0] t;
   longint unsigned e;
   ptp_watch_on = 1'b0;
+  ptp_monitor_start();
   latch_begin();
   ptp_watch_on = 1'b1;
   host_write64(REG_PTP_LOAD_LO, 64'h0000_3000_0000_0000, "PTP load");
