@@ -37,11 +37,9 @@ time, and the test that covers the line was run against the PTP RTL. Each change
 
 ## Open points
 
-- A system step and a PTP step cannot land in one clock. Both come from writes on the register path, which
-  carries one access per clock, and both land three clocks after their path clock. The last row of the table in
-  subsection Steps and STALE therefore describes a case that cannot occur. `ptp_load_step` places a PTP step
-  on the path clock next to a datagram `OFFSET` commit, so the two strobes fall in neighbouring clocks in both
-  orders.
+- The tests keep the byte interface's spacing, because the host model does not model a broken spacing. The arm
+  byte of a new frame while commits of the previous frame end still wait (subsection One owner) is
+  therefore not driven.
 - A host arm cannot take the pair in the clock before a strobe that its own host request raises, because an
   APB write is on the path three clocks after the previous one. `ptp_pair_steps` takes those pairs with
   datagram arms acting at F + 8.
