@@ -15,6 +15,7 @@ module tb_gls;
   parameter bit LOOP_DIFF_EN = 1'b1;
   parameter bit GBE_EN = 1'b1;
   parameter bit RING_EN = 1'b1;
+  parameter bit PTP_EN = 1'b1;
   parameter logic [31:0] FWD_DEFAULT = 32'h0000_0000;
   parameter logic [31:0] RFWD_DEFAULT = 32'h0000_0000;
 
@@ -108,6 +109,11 @@ module tb_gls;
     end
     $fatal(1, "watchdog expired after %0d clocks", WATCHDOG);
   end
+
+  // Report whether the PTP domain is built
+  function automatic bit ptp_build();
+    return PTP_EN;
+  endfunction
 
   `include "tests_host.svh"
   `include "tests_frame.svh"
