@@ -228,6 +228,76 @@ requires the written ``REV`` bit to be clear, fails ``ring_take_effect_def``
 on 40 of the test's own checks with no assertion firing, while
 ``ring_orientation_def`` passes.
 
+PTP time domain in the model
+----------------------------
+
+The model keeps the PTP domain in one class (``odc_ptp_model``), which the
+host model holds. It advances PTP time by the held ``PTP_TRIM`` in every
+clock, saturates each trim write, lands a PTP load or step three clocks after
+its path clock, and keeps the PTP block's own staging register, snapshot and
+fraction store beside those of the other 64-bit registers. The pair follows
+the rules of the specification, section PTP time domain: the owner as
+``PTP_CTRL`` held it in each clock, host arms in their path clock, datagram
+arms in clock F + 8, captures of the modelled system and PTP time, STALE from
+the step strobes of both domains and ``IRQ_PAIR``. The testbench hands the
+model ``o_sync0`` of every clock, so a ``SYNC0`` arm is taken at the first
+rise after it. The LATCH model captures P(k) for an input in the PTP domain
+and writes DOMAIN and STEPPED by the slot's own domain. The datagram model
+stages byte 0x444 or counts it as ignored by ``PAIR_DG``.
+
+The ``ptp_*`` entries of ``dv/tests.list`` check every read against the model
+in the clock of its path access:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it drives
+   * - ``ptp_rate``
+     - PTP time over 1 ms at trim zero and at each clamp, the clamps written
+       from beyond them, read back and against the model
+   * - ``ptp_load_step``
+     - PTP loads and steps of -1, +1 and ±2^32 ns at the low word's wrap,
+       back to back, and next to system steps in both orders
+   * - ``ptp_access_mix``
+     - PTP 64-bit reads and writes interleaved with 64-bit accesses of other
+       registers both ways, and within the PTP set
+   * - ``ptp_pair_now``
+     - ``NOW`` pairs read by APB and by datagram
+   * - ``ptp_pair_sync0``
+     - ``SYNC0`` arms with SYNC0 stopped, activated, deactivated while armed,
+       and in the clock of a rise, each pair against its target
+   * - ``ptp_pair_steps``
+     - Captures in the clock of each kind of step and in the clock before,
+       STALE from each kind and cleared by an arm
+   * - ``ptp_stale_dg``
+     - The frame that writes ``OFFSET`` and arms ``NOW``, and a datagram
+       offset step after a capture
+   * - ``ptp_owner``
+     - ``PAIR_DG``, datagram arms in good, bad and aborted frames, arms of
+       both sides in one clock under each owner, arms of the other side while
+       the owner reads, and owner changes while armed
+   * - ``ptp_latch``
+     - LATCH inputs in each domain, a PTP step and a system step between an
+       edge and its conversion, and domain writes around a waiting edge
+   * - ``ptp_dg_access``
+     - Datagram reads of the PTP block and its ignored writes
+   * - ``ptp_build``, ``ptp_reset``
+     - The PTP block with and without ``PTP_EN``, and reset with a datagram
+       arm on its way and a staged low word
+
+Each of fifteen one-line changes of the model, made on a copy, failed its
+test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two cases of the
+architecture's list cannot occur at the ports: a system and a PTP step in one
+clock (every request comes from the register path, one per clock, and lands
+three clocks later), and PTP requests in consecutive clocks over APB, so
+``ptp_load_step`` puts the strobes in neighbouring clocks and requests back to
+back. A host arm cannot act in the clock before the strobe of its own host
+request, so ``ptp_pair_steps`` takes those pairs with datagram arms. The host
+model drives no broken byte-interface spacing, so an arm byte staged while
+commits of the previous frame end wait is not run.
+
 Three-node line
 ---------------
 
@@ -836,7 +906,9 @@ exhaustive check of the SYNC placement rule.
    * - Time base ``prove``
      - The time equals a 96-bit reference counter on every tick, with
        unconstrained loads, steps and ``OFFSET`` writes of any bytes over any
-       old ``OFFSET``, trims within the clamp. In every simulation
+       old ``OFFSET``, trims within the clamp. The PTP counter, on the same
+       request staging, equals a reference of its own under unconstrained
+       PTP loads and steps and PTP trims within the clamp. In every simulation
        ``a_steady_increment`` checks the increment in every clock without a
        landing, and ``a_request_lands`` and ``a_step_only_on_request`` check
        that each request lands, and only a request, in its stated clock
@@ -844,6 +916,22 @@ exhaustive check of the SYNC placement rule.
    * - Time base ``cover``
      - Each kind of request lands around a low-word wrap
      - 12
+   * - Time pair ``prove``
+     - Every capture belongs to an accepted arm, a ``NOW`` arm captures at
+       once, a ``SYNC0`` arm never in its own clock and always at the first
+       rise after it, ARMED and VALID are never both set, STALE is set only on
+       a held pair and only by a strobe, a datagram arm acts exactly
+       ``PAIR_DG_DELAY`` clocks after its strobe, and a twin unit that sees
+       only the owner's arms has the same status and pair in every clock, so
+       an arm of the other side changes nothing. The owner, the arms, the
+       modes, the steps and the rises are free. Each of eleven faults planted
+       on a copy fails at least one property
+     - Unbounded (k-induction at 10)
+   * - Time pair ``cover``
+     - A datagram arm captures and arms, an ignored arm leaves ARMED and
+       VALID, a rise and a ``NOW`` arm capture, STALE is set, an arm clears a
+       held pair
+     - 20
    * - Datagram engine ``deadline``
      - Every read strobe gives ``o_dg_rvalid`` exactly four clocks later and
        in no other clock, with every input free (``a_read_latency``,
@@ -1369,8 +1457,30 @@ the report reads each bin's hit count from the merged coverage data.
        binds it to every time base, so the time base unit testbench counts
        too
    * - ``cg_irq``
-     - One bin for each of the 17 interrupt sources
+     - One bin for each of the 18 interrupt sources
      - The source pulses its event
+   * - ``cg_ptp``
+     - ``latch0_ptp``, ``latch1_ptp``, ``pair_dg`` set; ``trim`` clamp_low,
+       negative, zero, positive, clamp_high; ``time_read`` and
+       ``frac_read`` host, datagram; ``load`` requested; ``step`` positive,
+       negative; ``step_landed`` raised; ``host_owner`` accepted, ignored;
+       ``datagram_owner`` accepted, dropped; ``mode`` and ``trigger`` now,
+       SYNC0; ``stale_host_load``, ``stale_host_step``,
+       ``stale_offset_step``, ``stale_ptp_load``, ``stale_ptp_step`` set;
+       ``stale_arm`` cleared
+     - Each ``PTP_CTRL`` bit is set, a ``PTP_TRIM`` write falls in each range
+       (the clamps written from beyond them), ``PTP_TIME`` and its fraction
+       are read by each side, a PTP load is requested and a step of each sign,
+       a PTP step lands, a host arm is accepted and ignored, a datagram arm is
+       accepted and dropped at its acting clock, an arm of each mode is
+       accepted and a pair is taken by each trigger, each kind of step sets
+       STALE, and an arm clears it. All of them are sampled with ``PTP_EN``
+       only
+   * - ``cg_ptp_latch``
+     - ``slot0_domain`` to ``slot3_domain`` system, PTP; ``stepped``
+       by_ptp_step
+     - A timestamp of each slot lands in each domain, and STEPPED is set by a
+       PTP step. Sampled with ``PTP_EN`` only
    * - ``cg_ring``
      - ``port0_link`` to ``port3_link`` changed; ``port1_orientation`` to
        ``port3_orientation`` forward, reversed; ``port1_window`` to
