@@ -3,8 +3,9 @@
 Otley-DC is the distributed-clock unit of an EtherCAT slave controller for servo drives. It keeps a 64-bit
 nanosecond system time with a 32-bit fraction on one 533.33 MHz clock, stamps start-of-frame events at
 117 ps resolution, inserts its compensated time into passing datagrams, steers its rate to a reference with a
-hardware PI servo, drives SYNC outputs with fine delay codes and timestamps LATCH input edges. It is written
-in SystemVerilog and targets ASAP7. This is release 1.2, and the `ID` register reports version 0x12.
+hardware PI servo, drives SYNC outputs with fine delay codes and timestamps LATCH input edges. Beside system time it keeps a
+second PTP time domain that host software steers, with time pairs that relate the two clocks exactly. It is
+written in SystemVerilog and targets ASAP7. This is release 1.3, and the `ID` register reports version 0x13.
 
 ```
      i_sof_valid/phase[4]       datagram bytes                 APB4
@@ -20,12 +21,14 @@ in SystemVerilog and targets ASAP7. This is release 1.2, and the `ID` register r
      +--^--------------^------------+  +------------+  +----+----+  |
         |              |                                    | trim  |
   +-----+------+       |      +-----------------------------v-------v--+
-  | LATCH unit |       |      | time base 64.32                        |
-  +-----^------+       |      +-------------------+--------------------+
-        |        +-----+--------+                 |
-  i_latch[2]     | SYNC         |<----------------+
-                 | generator    |--> o_sync0/1 + fine codes
-                 +--------------+
+  | LATCH unit |       |      | time base 64.32 (shared request stage) |
+  +-----^---^--+       |      +-------------------+-----------+--------+
+        |   |    +-----+--------+                 |           |
+  i_latch[2]|    | SYNC         |<----------------+    +------v-------+
+            |    | generator    |--> o_sync0/1 + fine  | PTP counter, |
+            |    +------+-------+    codes             | time pair    |
+            |           +--- SYNC0 rise -------------->|              |
+            +------------------ PTP time --------------+--------------+
 ```
 
 ## Features
@@ -42,6 +45,7 @@ in SystemVerilog and targets ASAP7. This is release 1.2, and the `ID` register r
 | Lock and holdover monitor: free-run, acquire, track and holdover, missing-reference timer, alarms | built |
 | SYNC generator: SYNC0 and SYNC1, fine codes, cyclic, single-shot and acknowledged modes | built |
 | LATCH unit: two inputs, rising and falling 64-bit timestamps with phase codes, single-event and continuous modes | built |
+| PTP time domain: a second 64.32 counter with its own saturating trim, load and step, time pairs of system and PTP time taken now or at a SYNC0 rise with one owner and a STALE flag, LATCH inputs that stamp either domain, and its own staging and snapshot for 64-bit accesses | built |
 | Host interface: APB4, 64-bit snapshots and atomic writes, interrupts, C register header (`sw/odc_regs.h`) | built |
 
 Every feature is tested at the top level against the reference model (`make test`), and the removable ones
@@ -64,11 +68,12 @@ removes one LATCH input). There are no RAMs, clock gates, synchronizers or vendo
 | `LOOP_DIFF_EN` | 0 or 1 | 1 | 0 |
 | `GBE_EN` | 0 or 1 | 1 | 0 |
 | `RING_EN` | 0 or 1 | 1 | 0 |
+| `PTP_EN` | 0 or 1 | 1 | 0 |
 | `FWD_DEFAULT` | 32-bit {ns[23:0], frac[7:0]} | 0 | 0 |
 | `RFWD_DEFAULT` | 32-bit {ns[23:0], frac[7:0]} | 0 | 0 |
 
 A removed feature keeps its ports, drives its outputs low and reads as zero, and the `ID` register tells
-software which features are built (0xDC12_3F24 in the default build, 0xDC12_0001 in the minimal build).
+software which features are built (0xDC13_7F24 in the default build, 0xDC13_0001 in the minimal build).
 
 Everything runs on `i_clk` at 533.33 MHz (1.875 ns), APB included. `i_rst_n` is synchronous and active low,
 and it must come from a register on `i_clk`. The frame-processing unit, the PHY converters and the SYNC and
@@ -102,10 +107,10 @@ interface and the outcome wherever two requests meet. The design review table is
 | Command | What it runs |
 |---|---|
 | `make ci` | The full check that CI runs: `lint`, `test`, `coverage`, `elab`, `formal` and `mutants` |
-| `make lint` | Verilator `-Wall` and slang on all eleven builds, waivers in `dv/lint/waivers.vlt` |
+| `make lint` | Verilator `-Wall` and slang on all twelve builds, waivers in `dv/lint/waivers.vlt` |
 | `make test` | Every self-checking test in `dv/tests.list` on the simulator, the three-node line included |
 | `make coverage` | Line and branch coverage of the RTL and the cover points in Verilator, over the subset given in `doc/verification.rst` |
-| `make elab` | Structural checks of all eleven builds: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Structural checks of all twelve builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs under `dv/formal` and the exhaustive check of the SYNC placement rule |
 | `make mutants` | Every row of the mutant table `dv/mutants/mutants.tsv`, killed by its tests or proved equivalent |
 | `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI) |
