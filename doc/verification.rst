@@ -1661,16 +1661,17 @@ deliberate test faults. Each is applied to a copy of the RTL, never to the
 product, and run against its listed tests until one fails. A wall-clock
 time-out or a build error does not count as a kill. A row whose line was later
 replaced leaves the table with a note in its header, and its unit's share is
-drawn again with a new seed. Every row is run by ``make mutants``. Five rows
+drawn again with a new seed. Every row is run by ``make mutants``. Seven rows
 are proved equivalent, each by a proof that the mutant script runs in the
-mutant's tree against the unchanged sources in ``orig/``. Three are eqy proofs:
+mutant's tree against the unchanged sources in ``orig/``. Four are eqy proofs:
 M29 (a SYNC operand default that the sequencer never reads, on the SYNC
 generator and the sequencer with the other units as identical black boxes),
 M36 (a monitor reset value that is masked, with both monitors started from the
 state after one reset clock, which is exact because every monitor register is
-reset) and M86 (see below). M66 (a LATCH operand default that the sequencer
-masks) is proved by the SymbiYosys job ``dv/formal/seq/odc_seq_latch.sby`` and
-M73 by ``dv/mutants/proofs/M73.sby``, whose default tasks the script runs from
+reset), M86 and M96 (see below). M66 (a LATCH operand default that the
+sequencer masks) is proved by the SymbiYosys job
+``dv/formal/seq/odc_seq_latch.sby``, and M73 and M87 by
+``dv/mutants/proofs/M73.sby`` and ``M87.sby``, whose default tasks the script runs from
 the job's folder. Each proof setup was checked against a planted fault that is
 not equivalent, which it rejects. Every other row is killed by its tests, and
 no row is waived.
@@ -1782,6 +1783,39 @@ and so never reads that code. Its eqy setup compares the slot with the
 left unmatched, and passes in 88 seconds. Again no fault on the line itself can
 change the slot. A planted row that sets ``rev_take`` to one, two lines above,
 is rejected with the partitions of ``code_r``, ``raw_r`` and ``rev_take``.
+
+Ten rows (M87 to M96) were drawn with the seed ``otley-dc-ptp`` over the lines
+that the PTP time domain added or changed, in one draw over ``odc_ptp.sv``,
+``odc_ptp_pair.sv``, ``odc_timebase.sv``, ``odc_regs.sv``, ``odc_dgram.sv`` and
+``odc_latch.sv``, five in control logic and five in data logic. The counter
+file ``odc_time_counter.sv`` was left out, because its lines moved there from
+the time base and the time base rows follow them. The draw gave no row in the
+pair unit, which the pair proof covers. Run on their own, eight rows are
+killed by their tests (``timebase_unit_s1``, ``host_snapshot_def`` and six
+``ptp_*`` entries). Two are equivalent and proved:
+
+* M96 sets the snapshot data of the PTP set to ones in the branch that a build
+  without ``PTP_EN`` keeps. No group belongs to that set in such a build, so a
+  high-word read always takes the main snapshot. Its eqy setup compares the
+  host interface of the ``no_ptp`` build with the unchanged one, the snapshot
+  data bus left unmatched, in 85 seconds. A planted row that inverts the
+  main set's snapshot data, on the same bus, is rejected.
+* M87 sets the reset value of a LATCH slot's captured domain to one. A
+  capture writes it before a landing reads it, as long as the sequencer
+  returns results only for jobs it granted. ``M87.sby`` runs the LATCH unit
+  of the mutant's tree beside the unchanged one (``fv_latch_pair.sv``) on the
+  same inputs with ``abc pdr`` and proves that both answer the register path,
+  request jobs, raise interrupts and present operands alike in every clock
+  after the first reset clock. It assumes of the sequencer only what the
+  sequencer's ``prove`` task proves (a grant only for a request, no result
+  without a grant, quiet in reset), and it checks on the mutant's copy the
+  two rules of a requesting unit that the sequencer proof relies on. With the
+  results left free the mutant is not equivalent: a result for a slot that
+  never captured lands the reset value. The proof passes in 13 seconds, and
+  two planted rows are rejected at step 6 (a capture that always writes the
+  system domain, and STEPPED taken from the input's current domain). An eqy
+  setup with the domain flops unmatched was tried first and dropped, because
+  it also accepted the first planted row.
 
 M29's eqy setup read the datagram engine as one file and failed to elaborate
 once the engine was split. It now reads all three files and proves M29 again,
