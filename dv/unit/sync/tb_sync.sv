@@ -14,6 +14,7 @@ module tb_sync;
   parameter bit LOOP_DIFF_EN = 1'b1;
   parameter bit GBE_EN = 1'b1;
   parameter bit RING_EN = 1'b1;
+  parameter bit PTP_EN = 1'b1;
 
   localparam int MAX_CYCLES = 6_000_000;
   localparam longint UNIT = 64'h100_0000;  // 2^-8 ns in 2^-32 ns
