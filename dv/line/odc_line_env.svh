@@ -3,6 +3,7 @@
 // Shared handles and the record folder
 odc_checker     chk;
 odc_apb_driver  apb                [NODES];
+semaphore       apb_lock           [NODES];
 odc_clock_reset clk_rst            [NODES];
 string          out_dir;
 
@@ -405,16 +406,21 @@ task automatic line_wait_until(real t_true);
   if (t_true > $realtime) #(t_true - $realtime);
 endtask
 
-// Register access on one node, failing the run on an error response
+// Register access on one node, failing the run on an error response. The lock
+// keeps the PTP stack's accesses from overlapping the line's on one APB port.
 task automatic line_write(int n, logic [11:0] addr, logic [31:0] data);
   logic slverr;
+  apb_lock[n].get(1);
   apb[n].write(addr, data, 4'hF, slverr);
+  apb_lock[n].put(1);
   chk.check(slverr === 1'b0, $sformatf("node %0d write 0x%03h answered without error", n, addr));
 endtask
 
 task automatic line_read(int n, logic [11:0] addr, output logic [31:0] data);
   logic slverr;
+  apb_lock[n].get(1);
   apb[n].read(addr, data, slverr);
+  apb_lock[n].put(1);
   chk.check(slverr === 1'b0 && !$isunknown(data),
             $sformatf("node %0d read 0x%03h known and without error", n, addr));
 endtask

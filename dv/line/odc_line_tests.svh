@@ -497,11 +497,13 @@ task automatic line_smoke();
 endtask
 
 // Accuracy: after lock, 2,000 cycles of 31.25 us under 0.5 ns RMS and 1.5 ns
-// peak; SYNC0 at 125 us meets the bound for four updates a period
+// peak; SYNC0 at 125 us meets the bound for four updates a period. With
+// +PTP_NODE a PTP stack steers that follower's PTP time meanwhile.
 task automatic line_accuracy();
   int  taken;
   real t_from;
   line_setup(31250, 0);
+  ptp_go = 1'b1;
   line_settle(1000, 2.0, 50, taken);
   chk.check(taken > 0, $sformatf("both followers tracking under 2 ns after %0d cycles", taken));
   chk.note($sformatf("settled after %0d cycles; measuring 2000 cycles", taken));
@@ -526,6 +528,7 @@ task automatic line_accuracy();
     chk.check(rms < 0.5, $sformatf("node %0d: error %.4f ns RMS under 0.5 ns", n, rms));
     chk.check(stats_peak[n] < 1.5, $sformatf("node %0d: error peak %.4f ns under 1.5 ns", n, stats_peak[n]));
   end
+  ptp_finish();
   if (FINE_EN) line_check_jitter(t_from, $realtime, 4, 490);
   else line_check_clock_jitter(t_from, $realtime, 4, 490);
   line_check_frame_timing(1'b0);

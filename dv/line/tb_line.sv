@@ -15,6 +15,7 @@ module tb_line;
   parameter bit LOOP_DIFF_EN = 1'b1;
   parameter bit GBE_EN = 1'b1;
   parameter bit RING_EN = 1'b1;
+  parameter bit PTP_EN = 1'b1;
 
   localparam int NODES = 3;
   localparam real TICK_NS = 1.875;
@@ -43,6 +44,7 @@ module tb_line;
 
   `include "odc_line_env.svh"
   `include "odc_ring_env.svh"
+  `include "odc_line_ptp.svh"
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     odc_tb_if tb_if (.clk(clk[n]));
@@ -213,6 +215,7 @@ module tb_line;
       sync_start[n] = '0;
       sync_cycle[n] = '0;
       apb[n] = new(vif[n]);
+      apb_lock[n] = new(1);
       clk_rst[n] = new(vif[n]);
     end
 
@@ -244,5 +247,8 @@ module tb_line;
 
   // Watch the ring's followers after the first lock
   initial ring_watch();
+
+  // Run the PTP stack of +PTP_NODE
+  initial ptp_main();
 
 endmodule
