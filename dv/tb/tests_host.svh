@@ -909,7 +909,26 @@ task automatic host_random_run(bit with_datagrams);
       REG_LINK,
       12'h154,
       12'h308,
-      12'hFFC
+      12'hFFC,
+      REG_PTP_CTRL,
+      REG_PTP_TRIM,
+      REG_PTP_TIME_LO,
+      REG_PTP_TIME_HI,
+      REG_PTP_TIME_FRAC,
+      REG_PTP_LOAD_LO,
+      REG_PTP_LOAD_HI,
+      REG_PTP_STEP_LO,
+      REG_PTP_STEP_HI,
+      REG_PAIR_STATUS,
+      REG_PAIR_ARM,
+      REG_PAIR_SYS_LO,
+      REG_PAIR_SYS_HI,
+      REG_PAIR_PTP_LO,
+      REG_PAIR_PTP_HI,
+      REG_PAIR_FRAC,
+      12'h414,
+      12'h430,
+      12'h45C
   };
   host_start();
   if (with_datagrams) begin
@@ -930,6 +949,7 @@ task automatic host_random_run(bit with_datagrams);
     int unsigned kind;
 
     if (n % 500 == 0) chk.note($sformatf("access %0d", n));
+    if (with_datagrams && n % 100 == 50) host_ptp_frame();
     if (with_datagrams && n % 700 == 699) begin
       if (n % 1400 == 699) host_dg_quiet();
       host_reset_mid_access($urandom_range(0, 1), pick[$urandom_range(0, 6)] | 12'h4, $urandom,
@@ -952,6 +972,18 @@ task automatic host_random_run(bit with_datagrams);
     if (addr[11:2] == REG_IRQ_STATUS[11:2] && $urandom_range(0, 1)) data = 32'h0000_4000;
     if (addr[11:3] == REG_SYSTIME_LO[11:3] && kind < 60) kind = 100;
 
+    // PTP steps near zero, trims mostly inside the clamp, and whole 64-bit commands
+    if (addr[11:3] == REG_PTP_STEP_LO[11:3] && $urandom_range(0, 1)) data = $urandom_range(0, 3) - 1;
+    if (addr == REG_PTP_TRIM && $urandom_range(0, 3) != 0)
+      data = $urandom_range(0, 2 * TRIM_CLAMP_MAX) - TRIM_CLAMP_MAX;
+    if ((addr == REG_PTP_LOAD_LO || addr == REG_PTP_STEP_LO) && kind < 55 && $urandom_range(0, 1)) begin
+      logic [63:0] command;
+      command = {$urandom, data};
+      if (addr == REG_PTP_STEP_LO && $urandom_range(0, 1)) command = 64'(signed'(data));
+      host_write64(addr, command, "random PTP command");
+      kind = 101;
+    end
+
     if (kind < 55) begin
       if (busy && (addr[11:3] == REG_LOAD_LO[11:3] || addr[11:3] == REG_STEP_LO[11:3] ||
                    addr[11:3] == REG_OFFSET_LO[11:3] || addr[11:2] == REG_IRQ_STATUS[11:2]))
@@ -961,7 +993,7 @@ task automatic host_random_run(bit with_datagrams);
       else host_write(addr, data, strb, "random write");
     end else if (kind < 100) begin
       host_read_only(addr, "random read");
-    end else begin
+    end else if (kind == 100) begin
       host_read_time("random time read", $urandom_range(0, 1));
     end
     if ($urandom_range(0, 7) == 0) clk_rst.clocks($urandom_range(1, 40));
@@ -973,6 +1005,67 @@ task automatic host_random_run(bit with_datagrams);
   host_dg_noise_run = 1'b0;
   host_no_waits = 1'b1;
   host_finish();
+endtask
+
+// Close the open frame, and in a frame of their own read PTP words by datagram
+// against the model, write bytes of the PTP block and end the frame good or
+// bad. The reads of the noise thread are not in the model, so checked reads
+// go first in a frame.
+task automatic host_ptp_frame();
+  logic            [11:0] addr;
+  logic            [11:3] group;
+  logic            [63:0] group_data;
+  longint unsigned        n;
+  longint unsigned        path;
+  bit                     ok;
+  host_dg_quiet();
+  host_dg_frame_end();
+  clk_rst.clocks(4);
+  host_open_frame();
+
+  // Read bytes of the PTP block
+  group = '0;
+  group_data = '0;
+  repeat ($urandom_range(1, 3)) begin
+    addr = REG_PTP_CTRL + 12'($urandom_range(0, 'h5F));
+    clk_rst.drive_point();
+    n = tb_if.cycle + 1;
+    tb_if.dg_valid = 1'b1;
+    tb_if.dg_read  = 1'b1;
+    tb_if.dg_write = 1'b0;
+    tb_if.dg_addr  = addr;
+    path = hmodel.dg_read_strobe(addr, n);
+    clk_rst.clocks(1);
+    tb_if.dg_valid = 1'b0;
+    tb_if.dg_read  = 1'b0;
+    clk_rst.before_edge(n + DG_RD_LATENCY);
+    @(posedge clk);
+    if (path != 0) begin
+      group = addr[11:3];
+      group_data = hmodel.peek_group(group, path);
+    end
+    chk.check(tb_if.dg_rvalid === 1'b1 && tb_if.dg_rdata === group_data[8*addr[2:0]+:8], $sformatf(
+              "datagram read of PTP byte 0x%03h at edge %0d: rvalid %b data 0x%02h, expected 0x%02h",
+              addr, n, tb_if.dg_rvalid, tb_if.dg_rdata, group_data[8*addr[2:0]+:8]));
+  end
+
+  // Arm the pair, with an ignored write to another PTP byte now and then
+  if ($urandom_range(0, 2) == 0) host_dg_write(REG_PTP_CTRL + 12'($urandom_range(0, 'h43)), 8'($urandom));
+  repeat ($urandom_range(1, 2)) host_dg_write(REG_PAIR_ARM, 8'($urandom));
+
+  // End the frame good or bad and let a committed arm act
+  ok = $urandom_range(0, 3) != 0;
+  clk_rst.clocks(2);
+  clk_rst.drive_point();
+  tb_if.dg_frame_end = 1'b1;
+  tb_if.dg_frame_ok  = ok;
+  hmodel.dg_frame_end(ok, tb_if.cycle + 1);
+  clk_rst.clocks(1);
+  tb_if.dg_frame_end = 1'b0;
+  tb_if.dg_frame_ok  = 1'b0;
+  clk_rst.clocks(PAIR_DG_DELAY + 4);
+  host_open_frame();
+  host_dg_noise_en = 1'b1;
 endtask
 
 // Offset steps land within the sequencer budget and sum up exactly
