@@ -783,7 +783,9 @@ task automatic host_dg_noise();
   longint unsigned sof_edge;
   bit              sof_seen;
   bit              room;
+  bit              driven;
   count    = 0;
+  driven   = 1'b0;
   dropped  = 0;
   sof_edge = 0;
   sof_seen = 1'b0;
@@ -814,9 +816,14 @@ task automatic host_dg_noise();
       strobes.push_back(tb_if.cycle + 1);
     end
 
+    // Release only a strobe of this thread, so that other strobes can be
+    // driven while it runs
     @(negedge clk);
-    tb_if.dg_valid = 1'b0;
-    tb_if.dg_read = 1'b0;
+    if (driven) begin
+      tb_if.dg_valid = 1'b0;
+      tb_if.dg_read = 1'b0;
+      driven = 1'b0;
+    end
 
     // Keep the first strobe SEQ_BUDGET clocks after the start of frame
     room = !sof_seen || tb_if.cycle + 1 >= sof_edge + SEQ_BUDGET;
@@ -828,6 +835,7 @@ task automatic host_dg_noise();
       tb_if.dg_read  = 1'b1;
       tb_if.dg_write = 1'b0;
       tb_if.dg_addr  = addr;
+      driven = 1'b1;
     end
   end
   chk.note($sformatf("%0d datagram reads returned, %0d cut by reset", count, dropped));
@@ -852,6 +860,8 @@ task automatic host_random_run(bit with_datagrams);
   int unsigned        ops;
   logic        [11:0] pick [$];
   bit                 busy;
+  int unsigned        captures;
+  int unsigned        stale_sets;
   if (!$value$plusargs("OPS=%d", ops)) ops = 3000;
   pick = '{
       REG_ID,
@@ -930,6 +940,9 @@ task automatic host_random_run(bit with_datagrams);
       12'h430,
       12'h45C
   };
+  captures = 0;
+  stale_sets = 0;
+  host_dg_arms = 0;
   host_start();
   if (with_datagrams) begin
     host_no_waits = 1'b0;
@@ -951,6 +964,8 @@ task automatic host_random_run(bit with_datagrams);
     if (n % 500 == 0) chk.note($sformatf("access %0d", n));
     if (with_datagrams && n % 100 == 50) host_ptp_frame();
     if (with_datagrams && n % 700 == 699) begin
+      captures += hmodel.ptp.captures;
+      stale_sets += hmodel.ptp.stale_sets;
       if (n % 1400 == 699) host_dg_quiet();
       host_reset_mid_access($urandom_range(0, 1), pick[$urandom_range(0, 6)] | 12'h4, $urandom,
                             $urandom_range(1, 2), $urandom_range(1, 6), "random reset");
@@ -972,8 +987,10 @@ task automatic host_random_run(bit with_datagrams);
     if (addr[11:2] == REG_IRQ_STATUS[11:2] && $urandom_range(0, 1)) data = 32'h0000_4000;
     if (addr[11:3] == REG_SYSTIME_LO[11:3] && kind < 60) kind = 100;
 
-    // PTP steps near zero, trims mostly inside the clamp, and whole 64-bit commands
+    // PTP steps near zero, trims mostly inside the clamp, the pair mostly the
+    // host's, and whole 64-bit commands
     if (addr[11:3] == REG_PTP_STEP_LO[11:3] && $urandom_range(0, 1)) data = $urandom_range(0, 3) - 1;
+    if (addr == REG_PTP_CTRL) data[8] = $urandom_range(0, with_datagrams ? 1 : 3) == 0;
     if (addr == REG_PTP_TRIM && $urandom_range(0, 3) != 0)
       data = $urandom_range(0, 2 * TRIM_CLAMP_MAX) - TRIM_CLAMP_MAX;
     if ((addr == REG_PTP_LOAD_LO || addr == REG_PTP_STEP_LO) && kind < 55 && $urandom_range(0, 1)) begin
@@ -990,6 +1007,10 @@ task automatic host_random_run(bit with_datagrams);
         host_read_only(addr, "random read instead of write");
       else if (addr >= REG_SYNC_CTRL && addr < REG_SYNC0_START_LO && addr[11:2] != REG_SYNC_STATUS[11:2])
         host_read_only(addr, "random read of a SYNC word");
+      // A host arm of RX_ARM would complete at the start of frame that follows a
+      // PTP frame, and the model holds no receive times
+      else if (with_datagrams && addr[11:2] == REG_RX_ARM[11:2])
+        host_read_only(addr, "random read of RX_ARM");
       else host_write(addr, data, strb, "random write");
     end else if (kind < 100) begin
       host_read_only(addr, "random read");
@@ -1004,6 +1025,14 @@ task automatic host_random_run(bit with_datagrams);
   host_read_map("final map");
   host_dg_noise_run = 1'b0;
   host_no_waits = 1'b1;
+
+  // Count the pairs the model took, which the reads above compared
+  captures += hmodel.ptp.captures;
+  stale_sets += hmodel.ptp.stale_sets;
+  chk.note($sformatf("%0d time pairs taken, %0d datagram arms committed, STALE set %0d times", captures,
+                     host_dg_arms, stale_sets));
+  if (hmodel.ptp.ptp_en) chk.check(captures > 0, "random accesses took a time pair");
+  if (hmodel.ptp.ptp_en && with_datagrams) chk.check(host_dg_arms > 0, "a datagram arm was committed");
   host_finish();
 endtask
 
@@ -1011,6 +1040,9 @@ endtask
 // against the model, write bytes of the PTP block and end the frame good or
 // bad. The reads of the noise thread are not in the model, so checked reads
 // go first in a frame.
+localparam int FRAME_GAP = 48;
+int unsigned host_dg_arms;
+
 task automatic host_ptp_frame();
   logic            [11:0] addr;
   logic            [11:3] group;
@@ -1020,7 +1052,7 @@ task automatic host_ptp_frame();
   bit                     ok;
   host_dg_quiet();
   host_dg_frame_end();
-  clk_rst.clocks(4);
+  clk_rst.clocks(FRAME_GAP);
   host_open_frame();
 
   // Read bytes of the PTP block
@@ -1055,6 +1087,7 @@ task automatic host_ptp_frame();
 
   // End the frame good or bad and let a committed arm act
   ok = $urandom_range(0, 3) != 0;
+  if (ok && hmodel.ptp.dg_staged) host_dg_arms++;
   clk_rst.clocks(2);
   clk_rst.drive_point();
   tb_if.dg_frame_end = 1'b1;
@@ -1063,7 +1096,7 @@ task automatic host_ptp_frame();
   clk_rst.clocks(1);
   tb_if.dg_frame_end = 1'b0;
   tb_if.dg_frame_ok  = 1'b0;
-  clk_rst.clocks(PAIR_DG_DELAY + 4);
+  clk_rst.clocks(FRAME_GAP);
   host_open_frame();
   host_dg_noise_en = 1'b1;
 endtask
