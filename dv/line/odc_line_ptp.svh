@@ -16,6 +16,7 @@ localparam real PTP_RMS_NS = 0.5;
 localparam real PTP_PEAK_NS = 1.5;
 localparam int PTP_EDGE_SAMPLES = 4;
 localparam real PTP_ARM_AFTER_NS = 20000.0;
+localparam real PTP_MIN_PAIR_SHARE = 0.9;
 
 // Trim LSBs for a rate change of one ns per pulse period
 localparam real PTP_LSB_PER_NS = 1.875 * 4294967296.0 / real'(PTP_PULSE_NS);
@@ -342,10 +343,13 @@ endtask
 
 // SYNC0 pairs, armed 20 us after each SYNC0 edge and taken at the next one
 task automatic ptp_pairs();
-  int n;
+  int  n;
+  real t_rise;
   n = ptp_node;
   wait (ptp_start);
-  ptp_pairs_from = $realtime;
+  @(posedge vif[n].sync0);
+  t_rise = $realtime;
+  ptp_pairs_from = t_rise;
   while (!ptp_stop) begin
     logic [31:0]     status;
     logic [31:0]     sys_low;
@@ -366,8 +370,7 @@ task automatic ptp_pairs();
     systime_t        sys_time;
 
     // Arm between two edges, and the target of the next edge
-    @(posedge vif[n].sync0);
-    line_wait_until($realtime + PTP_ARM_AFTER_NS);
+    line_wait_until(t_rise + PTP_ARM_AFTER_NS);
     if (ptp_stop) break;
     ptp_write(REG_PAIR_ARM, 32'(PAIR_SYNC0), arm_clock);
     now_ns = node_time[n].ns;
@@ -378,6 +381,7 @@ task automatic ptp_pairs();
 
     // The capture clock is the first clock of the rise at the pin
     @(posedge vif[n].sync0);
+    t_rise = $realtime;
     @(posedge vif[n].clk);
     capture = vif[n].cycle + 1;
     sys_time = node_time[n];
@@ -463,7 +467,7 @@ task automatic ptp_finish();
   wait (ptp_threads_done == 3);
   rms = (ptp_pulses_used > 0) ? $sqrt(ptp_sum_sq / real'(ptp_pulses_used)) : 1.0e9;
   edge_rms = (ptp_edge_count > 0) ? $sqrt(ptp_edge_sum_sq / real'(ptp_edge_count)) : 1.0e9;
-  min_pairs = int'(($realtime - ptp_pairs_from) / (2.0 * real'(sync_period_ns)));
+  min_pairs = int'(PTP_MIN_PAIR_SHARE * ($realtime - ptp_pairs_from) / real'(sync_period_ns));
   chk.note($sformatf("node %0d PTP: LATCH stamps %.4f ns RMS, %.4f ns peak over %0d pulses after the lock at pulse %0d",
                      ptp_node, rms, ptp_peak, ptp_pulses_used, ptp_lock_pulse));
   chk.note($sformatf("node %0d PTP: counter model at clock edges %.4f ns RMS, %.4f ns peak over %0d edges",
