@@ -115,6 +115,17 @@ function automatic void ptp_model_step(longint unsigned path, logic [63:0] step_
   ptp_step_clocks.push_back(path + 3);
 endfunction
 
+// PAIR_STATUS bits [4:0]
+function automatic logic [4:0] ptp_pair_status(bit armed, bit valid, bit stale, bit mode, bit trigger);
+  logic [4:0] value;
+  value[PS_ARMED] = armed;
+  value[PS_VALID] = valid;
+  value[PS_STALE] = stale;
+  value[PS_MODE] = mode;
+  value[PS_TRIGGER] = trigger;
+  return value;
+endfunction
+
 // Whether a PTP step strobe falls in clocks first to last
 function automatic bit ptp_stepped_between(longint unsigned first, longint unsigned last);
   foreach (ptp_step_clocks[i]) if (ptp_step_clocks[i] >= first && ptp_step_clocks[i] <= last) return 1'b1;
@@ -376,8 +387,10 @@ task automatic ptp_pairs();
     now_ns = node_time[n].ns;
     target = sync_start[n] + ((now_ns - sync_start[n]) / 64'(sync_cycle[n]) + 64'd1) * 64'(sync_cycle[n]);
     ptp_read(REG_PAIR_STATUS, status, path);
-    chk.check(status[4:0] == 5'b01001 || status[4:0] == 5'b11001,
-              $sformatf("node %0d: PAIR_STATUS 0x%02h after a SYNC0 arm is ARMED with MODE SYNC0", n, status));
+    status[PS_TRIGGER] = 1'b0;
+    chk.check(status[4:0] == ptp_pair_status(1'b1, 1'b0, 1'b0, PAIR_SYNC0, 1'b0),
+              $sformatf("node %0d: PAIR_STATUS 0x%02h after a SYNC0 arm is ARMED with MODE SYNC0 (TRIGGER not compared)",
+                        n, status));
 
     // The capture clock is the first clock of the rise at the pin
     @(posedge vif[n].sync0);
@@ -398,7 +411,8 @@ task automatic ptp_pairs();
     ptp_read(REG_PAIR_FRAC, frac, path);
     ptp_time = ptp_model_at(capture);
     above = {sys_high, sys_low, frac[7:0]} - {target, 8'h00};
-    chk.check(status[4:0] == {2'b11, ptp_stepped_between(capture + 1, status_path - 1), 2'b10},
+    chk.check(status[4:0] == ptp_pair_status(1'b0, 1'b1, ptp_stepped_between(capture + 1, status_path - 1),
+                                              PAIR_SYNC0, PAIR_SYNC0),
               $sformatf("node %0d: PAIR_STATUS 0x%02h after the capture is VALID, TRIGGER and MODE SYNC0", n,
                         status));
     chk.check_eq($sformatf("node %0d pair at clock %0d: PAIR_PTP", n, capture), {ptp_high, ptp_low},
