@@ -847,6 +847,11 @@ task automatic host_dg_quiet();
   clk_rst.clocks(DG_RD_LATENCY + 2);
 endtask
 
+// Clocks from a frame end to the next start of frame, and datagram pair arms
+// committed in a random run
+localparam int FRAME_GAP = 48;
+int unsigned host_dg_arms;
+
 // Random host traffic against the model
 task automatic host_random();
   host_random_run(1'b0);
@@ -1040,9 +1045,6 @@ endtask
 // against the model, write bytes of the PTP block and end the frame good or
 // bad. The reads of the noise thread are not in the model, so checked reads
 // go first in a frame.
-localparam int FRAME_GAP = 48;
-int unsigned host_dg_arms;
-
 task automatic host_ptp_frame();
   logic            [11:0] addr;
   logic            [11:3] group;
