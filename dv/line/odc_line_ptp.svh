@@ -427,7 +427,7 @@ task automatic ptp_pairs();
 
     // PTP_TRIM holds the last write, and PTP_TIME reads the model's time
     ptp_read(REG_PTP_TRIM, trim, path);
-    chk.check_eq($sformatf("node %0d: PTP_TRIM read in clock %0d", n, path), trim, ptp_trim_held);
+    chk.check_eq($sformatf("node %0d: PTP_TRIM read in clock %0d", n, path), trim, $unsigned(ptp_trim_held));
     ptp_read(REG_PTP_TIME_LO, ptp_low, path);
     taken_at = path;
     ptp_read(REG_PTP_TIME_HI, ptp_high, path);
