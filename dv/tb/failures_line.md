@@ -10,6 +10,9 @@ No disagreement has been found. Every line test checks each applied time
 difference, each inserted system-time byte, each datagram read of `TIME_DIFF`
 and the committed `DELAY` and `OFFSET` values bit for bit against values
 computed from the specification, and the invariant checks run on every node.
+In `line_accuracy_def` the PTP stack on node 2 also checks every LATCH stamp of
+its pulse train, every SYNC0 pair and every `PTP_TIME` read bit for bit
+against a model of the PTP counter that follows only the stack's own writes.
 
 ## Open points
 
@@ -27,3 +30,10 @@ computed from the specification, and the invariant checks run on every node.
   away from their mean trim and drifted 28 ns and 16 ns over the 1,000 cycles
   without a reference. The specification asks for nothing better, and the
   requirements set no holdover figure.
+- L-3. The line testbench does not know the clock in which a LATCH conversion
+  lands, so the PTP stack checks the STEPPED bit of a stamp only where the
+  landing clock cannot change it: zero when no PTP step strobe falls within 42
+  clocks after the edge, and one when a strobe falls within the first 4. The
+  only PTP step of the run lands about a microsecond after a pulse, so every
+  stamp is checked and each has STEPPED clear. The top-level PTP tests cover a
+  step between an edge and its conversion.
