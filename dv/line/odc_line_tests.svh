@@ -528,10 +528,10 @@ task automatic line_accuracy();
     chk.check(rms < 0.5, $sformatf("node %0d: error %.4f ns RMS under 0.5 ns", n, rms));
     chk.check(stats_peak[n] < 1.5, $sformatf("node %0d: error peak %.4f ns under 1.5 ns", n, stats_peak[n]));
   end
-  ptp_finish();
   if (FINE_EN) line_check_jitter(t_from, $realtime, 4, 490);
   else line_check_clock_jitter(t_from, $realtime, 4, 490);
   line_check_frame_timing(1'b0);
+  ptp_finish();
   line_run_model();
 endtask
 
