@@ -992,8 +992,8 @@ task automatic host_random_run(bit with_datagrams);
     if (addr[11:2] == REG_IRQ_STATUS[11:2] && $urandom_range(0, 1)) data = 32'h0000_4000;
     if (addr[11:3] == REG_SYSTIME_LO[11:3] && kind < 60) kind = 100;
 
-    // PTP steps near zero, trims mostly inside the clamp, the pair mostly the
-    // host's, and whole 64-bit commands
+    // Keep PTP steps near zero, trims mostly inside the clamp and the pair
+    // mostly the host's, and write some PTP commands as whole 64-bit pairs
     if (addr[11:3] == REG_PTP_STEP_LO[11:3] && $urandom_range(0, 1)) data = $urandom_range(0, 3) - 1;
     if (addr == REG_PTP_CTRL) data[8] = $urandom_range(0, with_datagrams ? 1 : 3) == 0;
     if (addr == REG_PTP_TRIM && $urandom_range(0, 3) != 0)
