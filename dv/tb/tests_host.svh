@@ -783,7 +783,9 @@ task automatic host_dg_noise();
   longint unsigned sof_edge;
   bit              sof_seen;
   bit              room;
+  bit              driven;
   count    = 0;
+  driven   = 1'b0;
   dropped  = 0;
   sof_edge = 0;
   sof_seen = 1'b0;
@@ -814,9 +816,14 @@ task automatic host_dg_noise();
       strobes.push_back(tb_if.cycle + 1);
     end
 
+    // Release only a strobe of this thread, so that other strobes can be
+    // driven while it runs
     @(negedge clk);
-    tb_if.dg_valid = 1'b0;
-    tb_if.dg_read = 1'b0;
+    if (driven) begin
+      tb_if.dg_valid = 1'b0;
+      tb_if.dg_read = 1'b0;
+      driven = 1'b0;
+    end
 
     // Keep the first strobe SEQ_BUDGET clocks after the start of frame
     room = !sof_seen || tb_if.cycle + 1 >= sof_edge + SEQ_BUDGET;
@@ -828,6 +835,7 @@ task automatic host_dg_noise();
       tb_if.dg_read  = 1'b1;
       tb_if.dg_write = 1'b0;
       tb_if.dg_addr  = addr;
+      driven = 1'b1;
     end
   end
   chk.note($sformatf("%0d datagram reads returned, %0d cut by reset", count, dropped));
@@ -838,6 +846,11 @@ task automatic host_dg_quiet();
   host_dg_noise_en = 1'b0;
   clk_rst.clocks(DG_RD_LATENCY + 2);
 endtask
+
+// Clocks from a frame end to the next start of frame, and datagram pair arms
+// committed in a random run
+localparam int FRAME_GAP = 48;
+int unsigned host_dg_arms;
 
 // Random host traffic against the model
 task automatic host_random();
@@ -852,6 +865,8 @@ task automatic host_random_run(bit with_datagrams);
   int unsigned        ops;
   logic        [11:0] pick [$];
   bit                 busy;
+  int unsigned        captures;
+  int unsigned        stale_sets;
   if (!$value$plusargs("OPS=%d", ops)) ops = 3000;
   pick = '{
       REG_ID,
@@ -909,8 +924,30 @@ task automatic host_random_run(bit with_datagrams);
       REG_LINK,
       12'h154,
       12'h308,
-      12'hFFC
+      12'hFFC,
+      REG_PTP_CTRL,
+      REG_PTP_TRIM,
+      REG_PTP_TIME_LO,
+      REG_PTP_TIME_HI,
+      REG_PTP_TIME_FRAC,
+      REG_PTP_LOAD_LO,
+      REG_PTP_LOAD_HI,
+      REG_PTP_STEP_LO,
+      REG_PTP_STEP_HI,
+      REG_PAIR_STATUS,
+      REG_PAIR_ARM,
+      REG_PAIR_SYS_LO,
+      REG_PAIR_SYS_HI,
+      REG_PAIR_PTP_LO,
+      REG_PAIR_PTP_HI,
+      REG_PAIR_FRAC,
+      12'h414,
+      12'h430,
+      12'h45C
   };
+  captures = 0;
+  stale_sets = 0;
+  host_dg_arms = 0;
   host_start();
   if (with_datagrams) begin
     host_no_waits = 1'b0;
@@ -930,7 +967,10 @@ task automatic host_random_run(bit with_datagrams);
     int unsigned kind;
 
     if (n % 500 == 0) chk.note($sformatf("access %0d", n));
+    if (with_datagrams && n % 100 == 50) host_ptp_frame();
     if (with_datagrams && n % 700 == 699) begin
+      captures += hmodel.ptp.captures;
+      stale_sets += hmodel.ptp.stale_sets;
       if (n % 1400 == 699) host_dg_quiet();
       host_reset_mid_access($urandom_range(0, 1), pick[$urandom_range(0, 6)] | 12'h4, $urandom,
                             $urandom_range(1, 2), $urandom_range(1, 6), "random reset");
@@ -952,16 +992,34 @@ task automatic host_random_run(bit with_datagrams);
     if (addr[11:2] == REG_IRQ_STATUS[11:2] && $urandom_range(0, 1)) data = 32'h0000_4000;
     if (addr[11:3] == REG_SYSTIME_LO[11:3] && kind < 60) kind = 100;
 
+    // Keep PTP steps near zero, trims mostly inside the clamp and the pair
+    // mostly the host's, and write some PTP commands as whole 64-bit pairs
+    if (addr[11:3] == REG_PTP_STEP_LO[11:3] && $urandom_range(0, 1)) data = $urandom_range(0, 3) - 1;
+    if (addr == REG_PTP_CTRL) data[8] = $urandom_range(0, with_datagrams ? 1 : 3) == 0;
+    if (addr == REG_PTP_TRIM && $urandom_range(0, 3) != 0)
+      data = $urandom_range(0, 2 * TRIM_CLAMP_MAX) - TRIM_CLAMP_MAX;
+    if ((addr == REG_PTP_LOAD_LO || addr == REG_PTP_STEP_LO) && kind < 55 && $urandom_range(0, 1)) begin
+      logic [63:0] command;
+      command = {$urandom, data};
+      if (addr == REG_PTP_STEP_LO && $urandom_range(0, 1)) command = 64'(signed'(data));
+      host_write64(addr, command, "random PTP command");
+      kind = 101;
+    end
+
     if (kind < 55) begin
       if (busy && (addr[11:3] == REG_LOAD_LO[11:3] || addr[11:3] == REG_STEP_LO[11:3] ||
                    addr[11:3] == REG_OFFSET_LO[11:3] || addr[11:2] == REG_IRQ_STATUS[11:2]))
         host_read_only(addr, "random read instead of write");
       else if (addr >= REG_SYNC_CTRL && addr < REG_SYNC0_START_LO && addr[11:2] != REG_SYNC_STATUS[11:2])
         host_read_only(addr, "random read of a SYNC word");
+      // A host arm of RX_ARM would complete at the start of frame that follows a
+      // PTP frame, and the model holds no receive times
+      else if (with_datagrams && addr[11:2] == REG_RX_ARM[11:2])
+        host_read_only(addr, "random read of RX_ARM");
       else host_write(addr, data, strb, "random write");
     end else if (kind < 100) begin
       host_read_only(addr, "random read");
-    end else begin
+    end else if (kind == 100) begin
       host_read_time("random time read", $urandom_range(0, 1));
     end
     if ($urandom_range(0, 7) == 0) clk_rst.clocks($urandom_range(1, 40));
@@ -972,7 +1030,77 @@ task automatic host_random_run(bit with_datagrams);
   host_read_map("final map");
   host_dg_noise_run = 1'b0;
   host_no_waits = 1'b1;
+
+  // Count the pairs the model took, which the reads above compared
+  captures += hmodel.ptp.captures;
+  stale_sets += hmodel.ptp.stale_sets;
+  chk.note($sformatf("%0d time pairs taken, %0d datagram arms committed, STALE set %0d times", captures,
+                     host_dg_arms, stale_sets));
+  if (hmodel.ptp.ptp_en) chk.check(captures > 0, "random accesses took a time pair");
+  if (hmodel.ptp.ptp_en && with_datagrams) chk.check(host_dg_arms > 0, "a datagram arm was committed");
   host_finish();
+endtask
+
+// Close the open frame, and in a frame of their own read PTP words by datagram
+// against the model, write bytes of the PTP block and end the frame good or
+// bad. The reads of the noise thread are not in the model, so checked reads
+// go first in a frame.
+task automatic host_ptp_frame();
+  logic            [11:0] addr;
+  logic            [11:3] group;
+  logic            [63:0] group_data;
+  longint unsigned        n;
+  longint unsigned        path;
+  bit                     ok;
+  host_dg_quiet();
+  host_dg_frame_end();
+  clk_rst.clocks(FRAME_GAP);
+  host_open_frame();
+
+  // Read bytes of the PTP block
+  group = '0;
+  group_data = '0;
+  repeat ($urandom_range(1, 3)) begin
+    addr = REG_PTP_CTRL + 12'($urandom_range(0, 'h5F));
+    clk_rst.drive_point();
+    n = tb_if.cycle + 1;
+    tb_if.dg_valid = 1'b1;
+    tb_if.dg_read  = 1'b1;
+    tb_if.dg_write = 1'b0;
+    tb_if.dg_addr  = addr;
+    path = hmodel.dg_read_strobe(addr, n);
+    clk_rst.clocks(1);
+    tb_if.dg_valid = 1'b0;
+    tb_if.dg_read  = 1'b0;
+    clk_rst.before_edge(n + DG_RD_LATENCY);
+    @(posedge clk);
+    if (path != 0) begin
+      group = addr[11:3];
+      group_data = hmodel.peek_group(group, path);
+    end
+    chk.check(tb_if.dg_rvalid === 1'b1 && tb_if.dg_rdata === group_data[8*addr[2:0]+:8], $sformatf(
+              "datagram read of PTP byte 0x%03h at edge %0d: rvalid %b data 0x%02h, expected 0x%02h",
+              addr, n, tb_if.dg_rvalid, tb_if.dg_rdata, group_data[8*addr[2:0]+:8]));
+  end
+
+  // Arm the pair, with an ignored write to another PTP byte now and then
+  if ($urandom_range(0, 2) == 0) host_dg_write(REG_PTP_CTRL + 12'($urandom_range(0, 'h43)), 8'($urandom));
+  repeat ($urandom_range(1, 2)) host_dg_write(REG_PAIR_ARM, 8'($urandom));
+
+  // End the frame good or bad and let a committed arm act
+  ok = $urandom_range(0, 3) != 0;
+  if (ok && hmodel.ptp.dg_staged) host_dg_arms++;
+  clk_rst.clocks(2);
+  clk_rst.drive_point();
+  tb_if.dg_frame_end = 1'b1;
+  tb_if.dg_frame_ok  = ok;
+  hmodel.dg_frame_end(ok, tb_if.cycle + 1);
+  clk_rst.clocks(1);
+  tb_if.dg_frame_end = 1'b0;
+  tb_if.dg_frame_ok  = 1'b0;
+  clk_rst.clocks(FRAME_GAP);
+  host_open_frame();
+  host_dg_noise_en = 1'b1;
 endtask
 
 // Offset steps land within the sequencer budget and sum up exactly
