@@ -142,24 +142,30 @@ top-level entries on the simulator instead of two Verilator builds.
 
 ### Area and timing
 
-Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth` on commit 1a42380.
+Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth` on commit 478777b.
 "Ideal" is the synthesis report's worst slack with ideal clocks and wires by fan-out before repair, and
 "estimate" is the tool's own slack with its estimate of the layout. Synthesis aims at 98% of the clock period
 (`tools/README.rst`), so 37.5 ps of every path is kept in reserve instead of traded for area.
 
 | Build | Cells | Registers | Target | Worst slack, ideal | Estimate |
 |---|---|---|---|---|---|
-| Default | 19,573 | 4,445 | 25,000 | +20.3 ps | met, 45 ps to spare |
-| Minimal | 11,037 | 2,405 | 12,000 | +57.5 ps | met, 38 ps to spare |
+| Default | 22,075 | 4,958 | 25,000 | +33.1 ps | met, 42 ps to spare |
+| Minimal | 11,062 | 2,406 | 12,000 | +28.2 ps | met, 38 ps to spare |
 
-The worst path of the default build runs in the drift servo from its operand register through the clamp
-compare and select back into that register. The worst path of the minimal build runs from the time base's low
-nanosecond word through its carry into the prepared upper word of a step. Two paths of the earlier tree were
-restructured. A LOAD of the time base stages its value past the addend adder, so no address decode sits in
-front of the carry chain from the registered request of the register path to the staged addend. The monitor
-picks the servo command's shift counts a clock ahead, so the state and the kind of command no longer select
-in front of the servo's shifter. The sequencer's reversed loop difference inverts the sum after the adder,
-with a select from registers, and its paths have over 450 ps of slack.
+The PTP time domain adds 2,460 cells to the default build against its allowance of 2,600: the default
+build had 19,615 cells in `make synth` on the tree before the addition, and the `no_ptp` build of this commit
+has 19,558. Most of it is the second counter (1,274 cells), the pair (494), the PTP registers (351), the
+second staging and snapshot of the host interface and the LATCH domain multiplexers. The two counters share
+the time base's request staging, which saved 278 cells against a PTP counter with its own.
+
+The worst path of the default build with ideal clocks runs in the SYNC generator from the pulse width
+register to the rise event, and the path that sets its layout estimate runs in the sequencer. The worst path
+of the minimal build runs from the registered request of the register path into the staged carry of the
+time base. A LOAD of the time base stages its value past the addend adder, so no address decode sits in
+front of the carry chain, and the PTP block is told apart by one address bit behind the adder in the same
+way. The monitor picks the servo command's shift counts a clock ahead, so the state and the kind of command
+no longer select in front of the servo's shifter. The sequencer's reversed loop difference inverts the sum
+after the adder, with a select from registers.
 
 Layout of each build whole with the stock OpenROAD flow, measured with `make pnr` on the same commit. WC is
 the slow corner and BC the fast one. A build passes when every net is routed, the router reports no DRC
@@ -169,12 +175,16 @@ netlists are proved equal to their RTL.
 
 | Build | Cells after layout | Setup WC / BC | Hold WC / BC | Utilization | Wire length | DRC, unrouted |
 |---|---|---|---|---|---|---|
-| Default | 21,956 (1,224 hold buffers) | +271.1 / +787.0 ps | +51.7 / +12.0 ps | 48.8% | 123,106 µm | 0, 0 |
-| Minimal | 12,272 (621 hold buffers) | +229.5 / +778.9 ps | +47.4 / +10.3 ps | 48.7% | 61,157 µm | 0, 0 |
+| Default | 24,807 (1,333 hold buffers) | +162.3 / +805.5 ps | +46.8 / +10.5 ps | 48.9% | 146,611 µm | 0, 0 |
+| Minimal | 12,141 (568 hold buffers) | +189.7 / +841.2 ps | +52.4 / +12.2 ps | 48.2% | 59,460 µm | 0, 0 |
+
+The worst setup path of the default layout at WC runs in the PTP counter from its fraction into the landing
+upper word (+162.3 ps), with the same path of the time base's counter next (+166.3 ps).
 
 The gate-level runs (`make gls`, part of `make pnr`) start both synthesized netlists from unknown register
-values. On the same commit `host_reset_values`, `host_random_dg` and `frame_main_path` pass on both
-netlists.
+values. On commit 3351014 `host_reset_values`, `host_random_dg` and `frame_main_path` pass on both
+netlists, with no control output unknown after reset. The netlists are those of commit 478777b, because no
+RTL changed between the two commits.
 
 The clock uncertainty is 50 ps for setup and 20 ps for hold, because jitter does not enter a hold check
 between two edges of one clock and the skew comes from the propagated clock after clock-tree synthesis. With
@@ -182,19 +192,20 @@ between two edges of one clock and the skew comes from the propagated clock afte
 
 Cells per unit, from the run of `make synth` that keeps each unit as a module of its own. The kept borders
 stop optimization across them, so the units sum to more than the flat total. In the minimal build the
-LATCH unit has no inputs.
+LATCH unit has no inputs and the PTP unit only its register decode.
 
 | Unit | Default | Minimal | Guide (minimal core plus features) |
 |---|---|---|---|
-| Time base | 1,816 | 1,792 | 1,900 |
-| Host interface (regs, irq) | 1,501 | 1,449 | 2,100 |
-| Arithmetic sequencer (with its table) | 2,119 | 1,992 | 1,700 |
-| Port receive latches (with gigabit ports and cable redundancy in the default build) | 3,884 | 919 | 250, plus 1,800 for ports 1 to 3 |
-| Time-datagram engine | 2,120 | 1,923 | 1,300 |
-| SYNC generator | 3,934 | 1,617 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
-| Drift servo | 1,221 | 1,225 | 1,400 |
-| Lock and holdover monitor | 1,828 | 1,824 | 650, plus 300 for holdover |
-| LATCH unit | 2,092 | 8 | 2,500 for both inputs |
+| Time base (with its counter and the shared request staging) | 1,889 | 1,821 | 1,900 |
+| Host interface (regs, irq) | 1,826 | 1,475 | 2,100 |
+| Arithmetic sequencer (with its table) | 2,142 | 1,995 | 1,700 |
+| Port receive latches (with gigabit ports and cable redundancy in the default build) | 3,897 | 920 | 250, plus 1,800 for ports 1 to 3 |
+| Time-datagram engine | 2,148 | 1,962 | 1,300 |
+| SYNC generator | 4,058 | 1,634 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
+| Drift servo | 1,225 | 1,225 | 1,400 |
+| Lock and holdover monitor | 1,849 | 1,827 | 650, plus 300 for holdover |
+| LATCH unit | 2,269 | 8 | 2,500 for both inputs |
+| PTP time domain (registers, pair, second counter) | 2,119 | 7 | 2,600 for the whole addition |
 
 ### Coverage
 
@@ -292,23 +303,25 @@ is the specification's.
   is unchanged. The SYNC proofs exclude it (a load only while no pulse is high, falling or rising).
 - The specification does not say what a deactivation in the clock of the last result of a check does. The
   RTL lets that result act, so a late target sets LATE0 or LATE1 as the output stops.
-- Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,992 against 1,700),
-  the port latches (919 against 250, because the specification needs both the frame slot, which holds the
+- Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,995 against 1,700),
+  the port latches (920 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
-  decode stops optimization), the datagram engine (1,923 against 1,300) and the monitor (1,824 against 950,
-  most of it in its configuration registers). Both builds are within their totals.
-- The margin of the worst slack with ideal clocks (+20.3 ps and +57.5 ps, `make synth`) comes from the
+  decode stops optimization), the datagram engine (1,962 against 1,300) and the monitor (1,827 against 950,
+  most of it in its configuration registers). Both builds are within their totals. In the default build the
+  time pair takes 494 cells against its share of 320 in the architecture's split of the PTP allowance (144
+  capture flops with enables and a 14-flop delay line), and the PTP domain as a whole stays within its 2,600.
+- The margin of the worst slack with ideal clocks (+33.1 ps and +28.2 ps, `make synth`) comes from the
   synthesis reserve of 2% of the clock period. Synthesis trades any spare time for area until its own layout
   estimate just meets the clock, so without the reserve the worst slack lands within a few picoseconds of
   zero, and any change of the source moves these figures by tens of picoseconds (the last fixes of this
-  release took the default build from +60.1 ps to +20.3 ps and the minimal build from +30.2 ps to +57.5 ps).
-  On an earlier tree of this release the reserve cost 299 cells in the default build and 8 in the minimal
-  build. The layout has 271 ps and 230 ps of setup slack at WC (`make pnr`).
+  fixes of release 1.2 took the default build from +60.1 ps to +20.3 ps and the minimal build from +30.2 ps
+  to +57.5 ps). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the minimal
+  build. The layout has 162 ps and 190 ps of setup slack at WC (`make pnr`).
 - The gate-level runs use functional cell models without timing, two host tests and one frame test
   (`make gls`). The other frame tests are not run on the netlists.
-- After layout the minimal build has 12,272 cells (`make pnr`), hold buffers, tap cells and port buffers
-  included, which is above the 12,000 of the area target. The target counts synthesized cells (`make synth`,
-  11,037).
+- After layout the minimal build has 12,141 cells (`make pnr`), hold buffers, tap cells and port buffers
+  included, which is above the 12,000 of the area target, and the default build has 24,807, within 193 cells
+  of 25,000. The target counts synthesized cells (`make synth`, 11,062 and 22,075).
 - `make coverage` builds the testbench without assertions, because in Verilator they add about three
   quarters to a run. The assertions run in every entry of `make test`.
 - Handshakes, invariants and the properties that a proof also covers are concurrent assertions, and they take
