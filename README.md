@@ -313,7 +313,7 @@ is the specification's.
 - The margin of the worst slack with ideal clocks (+33.1 ps and +28.2 ps, `make synth`) comes from the
   synthesis reserve of 2% of the clock period. Synthesis trades any spare time for area until its own layout
   estimate just meets the clock, so without the reserve the worst slack lands within a few picoseconds of
-  zero, and any change of the source moves these figures by tens of picoseconds (the last fixes of this
+  zero, and any change of the source moves these figures by tens of picoseconds (the last
   fixes of release 1.2 took the default build from +60.1 ps to +20.3 ps and the minimal build from +30.2 ps
   to +57.5 ps). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the minimal
   build. The layout has 162 ps and 190 ps of setup slack at WC (`make pnr`).
