@@ -967,7 +967,9 @@ task automatic host_random_run(bit with_datagrams);
     int unsigned kind;
 
     if (n % 500 == 0) chk.note($sformatf("access %0d", n));
-    if (with_datagrams && n % 100 == 50) host_ptp_frame();
+    // Keep a PTP frame away from a pending receive measurement, which its
+    // start of frame would complete with receive times the model does not hold
+    if (with_datagrams && n % 100 == 50 && !hmodel.rx_pending && !hmodel.rx_armed) host_ptp_frame();
     if (with_datagrams && n % 700 == 699) begin
       captures += hmodel.ptp.captures;
       stale_sets += hmodel.ptp.stale_sets;
@@ -1012,10 +1014,6 @@ task automatic host_random_run(bit with_datagrams);
         host_read_only(addr, "random read instead of write");
       else if (addr >= REG_SYNC_CTRL && addr < REG_SYNC0_START_LO && addr[11:2] != REG_SYNC_STATUS[11:2])
         host_read_only(addr, "random read of a SYNC word");
-      // A host arm of RX_ARM would complete at the start of frame that follows a
-      // PTP frame, and the model holds no receive times
-      else if (with_datagrams && addr[11:2] == REG_RX_ARM[11:2])
-        host_read_only(addr, "random read of RX_ARM");
       else host_write(addr, data, strb, "random write");
     end else if (kind < 100) begin
       host_read_only(addr, "random read");
