@@ -249,6 +249,16 @@ heal, and each period after its new `DELAY` writes runs 2,000 cycles. A node who
 reports a looped frame on port 0 32 clocks after port 1. Each run prints its figures on lines that begin with
 `RING_RESULT`.
 
+In `line_accuracy_def` the second follower also runs a PTP stack in its host model. A reference clock at
++150 ppm against that node's oscillator sends one pulse per 31.25 µs of its own time to LATCH input 0, which
+`PTP_CTRL` puts in the PTP domain, through a converter model with fine codes. The stack loads PTP time once,
+estimates the rate from the first eight stamps, writes one trim and one `PTP_STEP`, and then writes
+`PTP_TRIM` from a PI loop after every pulse, while the hardware servo keeps system time locked as before. It
+counts as locked after 50 pulses in a row within 2 ns. It also arms a `SYNC0` pair after every SYNC0 edge.
+A bit-exact model of the node's PTP counter, which follows only the stack's own writes, checks every stamp,
+pair, `PTP_TIME` read and trim read, and gives the PTP time at every clock edge against the reference
+clock's true time.
+
 The gigabit tests run every link at 1 Gb/s. Bytes come 4 or 5 clocks apart, the converters have 30 codes a
 clock and the gigabit latency, and each frame-processing unit forwards a frame in a tenth of its 100 Mb/s
 time and raises the frame end 12 clocks after the last check-sequence byte. The master writes each forwarding
@@ -257,6 +267,8 @@ constant with its speed tag.
 | Target | Required | Measured (follower 1, follower 2) | Test (`make test`) |
 |---|---|---|---|
 | Accuracy, 2,000 cycles of 31.25 µs after lock | 0.5 ns RMS, 1.5 ns peak | 0.142 and 0.113 ns RMS, 0.764 and 0.565 ns peak | `line_accuracy_def` |
+| PTP time of follower 2 against the +150 ppm reference clock, LATCH stamps after the stack's lock (pulse 58) | 0.5 ns RMS, 1.5 ns peak over at least 1,500 pulses | 0.049 ns RMS, 0.074 ns peak over 2,061 pulses; at 8,244 clock edges by the counter model 0.019 ns RMS, 0.049 ns peak | `line_accuracy_def` |
+| `SYNC0` pairs, stamps and reads of follower 2's PTP domain along the same run | equal to the model | 525 pairs and 2,120 stamps, every one equal, `PAIR_SYS` 0 to 3.75 ns above its target | `line_accuracy_def` |
 | Accuracy, minimal build | 0.5 ns RMS, 1.5 ns peak | 0.153 and 0.135 ns RMS, 0.813 and 0.645 ns peak | `line_accuracy_min` |
 | Lock time from 1 µs after the offset write | below 2 ns within 400 cycles | 262 and 313 cycles, seed 2: 322 and 276 | `line_lock_def`, `line_lock_def_s2` |
 | SYNC0 period change at 125 µs, one update per period, 2,001 periods | slew term plus one fine step, 148.2 ps | 117.4 and 117.4 ps | `line_jitter_def` |
