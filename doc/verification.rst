@@ -335,6 +335,33 @@ model (``dv/line/loop_model.py``) on its records. The model's bounds and their
 reasons are in the specification, section Drift servo and monitor, subsection
 Loop model.
 
+PTP stack in the line
+~~~~~~~~~~~~~~~~~~~~~
+
+In ``line_accuracy_def`` (``+PTP_NODE=2``) the host model of the second
+follower runs a PTP stack beside the line's own traffic, with a lock on the
+node's APB port so that the two never overlap. A reference clock at +150 ppm
+against that node's oscillator sends one pulse per 31.25 µs of its own time
+to LATCH input 0, in the PTP domain, through a converter model that applies
+the rule for LATCH phase codes. The stack loads PTP time, estimates the rate
+from eight stamps, writes one trim and one ``PTP_STEP``, and then writes
+``PTP_TRIM`` from a PI loop after each pulse. A model of the node's PTP counter
+follows only the stack's own writes from the clock in which each is on the
+register path, so it is exact. Every stamp (with DOMAIN, NEW and OVERRUN),
+every ``PTP_TIME`` and ``PTP_TRIM`` read and every ``SYNC0`` pair (status,
+``PAIR_PTP``, both fractions, ``PAIR_SYS`` above its target by at most two
+ticks, STALE) is compared with it. The run checks 0.5 ns RMS and 1.5 ns peak
+after the stack's lock (50 pulses in a row within 2 ns) over at least 1,500
+pulses, both for the stamps against the pulses' reference times and for the
+model's PTP time against the reference clock at every clock edge, and a pair
+in at least 90% of the SYNC0 periods. Four planted faults of the stack or of
+its model (a PI loop of the wrong sign, a model one clock late, pairs armed
+in the wrong mode with the input left in system time, and a stray 2 ns step)
+each failed several of these checks. STEPPED is checked only where the
+landing clock cannot change it, and the run's one PTP step lands about a
+microsecond after a pulse, so every stamp expects it clear. The top-level
+tests cover a step between an edge and its conversion.
+
 Cable redundancy
 ~~~~~~~~~~~~~~~~
 
