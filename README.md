@@ -293,6 +293,11 @@ is the specification's.
 
 ## Known issues
 
+- `ring_random_noring_s3` (the random ring test on the `no_ring` build with seed 3) fails on one check: a
+  random read of `RX_STATUS` shows TAG_MISMATCH of port 1 (bit 21) set where the reference model expects it
+  clear. The release 1.2 tree fails the same way, so the disagreement predates the PTP domain. It was found
+  when the PTP tests shifted the random streams of the testbench, and seeds 4 to 10 pass. Which side is wrong
+  has not been decided from the specification yet, and the entry stays in the list as a known issue.
 - SYNC0 jitter: the target of the requirements (consecutive periods within the slew term plus one fine step)
   is met only when the slew term modulo one fine step (30 units of 2^-8 ns) is at most 13 units. Otherwise a
   period can change by one step more. The placement game in `make formal` shows that no rule which places
