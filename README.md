@@ -293,6 +293,17 @@ is the specification's.
 
 ## Known issues
 
+- No test drives a broken byte-interface spacing into the PTP domain, so a pair arm byte of a new frame
+  staged while commits of the previous frame end still wait (which the specification allows, because the arm
+  makes no register-path access) is not run at the top level. The datagram engine unit testbench stages arms
+  at good and bad frame ends, aborts and the frame-end clock only.
+- In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
+  change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
+  STEPPED clear. The top-level tests (`ptp_latch_*`) cover a step between an edge and its conversion.
+- The random host test with datagrams (`host_random_dg_*`) sends its frames with PTP accesses only while no
+  receive measurement waits, because such a frame's start of frame would complete the measurement with
+  receive times that the host model does not hold. Host arms of `RX_ARM` keep a PTP frame away until the next
+  reset of the run.
 - `ring_random_noring_s3` (the random ring test on the `no_ring` build with seed 3) fails on one check: a
   random read of `RX_STATUS` shows TAG_MISMATCH of port 1 (bit 21) set where the reference model expects it
   clear. The release 1.2 tree fails the same way, so the disagreement predates the PTP domain. It was found
