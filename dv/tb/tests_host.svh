@@ -867,7 +867,10 @@ task automatic host_random_run(bit with_datagrams);
   bit                 busy;
   int unsigned        captures;
   int unsigned        stale_sets;
-  if (!$value$plusargs("OPS=%d", ops)) ops = 3000;
+  bit                 ptp_window;
+  // Give the run with datagrams twice the accesses, half of them in windows
+  // between resets that carry PTP frames
+  if (!$value$plusargs("OPS=%d", ops)) ops = with_datagrams ? 6000 : 3000;
   pick = '{
       REG_ID,
       REG_CTRL,
@@ -967,9 +970,11 @@ task automatic host_random_run(bit with_datagrams);
     int unsigned kind;
 
     if (n % 500 == 0) chk.note($sformatf("access %0d", n));
-    // Keep a PTP frame away from a pending receive measurement, which its
-    // start of frame would complete with receive times the model does not hold
-    if (with_datagrams && n % 100 == 50 && !hmodel.rx_pending && !hmodel.rx_armed) host_ptp_frame();
+    // Send PTP frames in every other window between resets. The start of frame
+    // of a PTP frame would complete a waiting receive measurement with receive
+    // times the model does not hold, so these windows make no host arm of RX_ARM.
+    ptp_window = with_datagrams && ((n + 1) / 700) % 2 == 1;
+    if (ptp_window && n % 100 == 50) host_ptp_frame();
     if (with_datagrams && n % 700 == 699) begin
       captures += hmodel.ptp.captures;
       stale_sets += hmodel.ptp.stale_sets;
@@ -1014,6 +1019,8 @@ task automatic host_random_run(bit with_datagrams);
         host_read_only(addr, "random read instead of write");
       else if (addr >= REG_SYNC_CTRL && addr < REG_SYNC0_START_LO && addr[11:2] != REG_SYNC_STATUS[11:2])
         host_read_only(addr, "random read of a SYNC word");
+      else if (ptp_window && addr[11:2] == REG_RX_ARM[11:2])
+        host_read_only(addr, "random read of RX_ARM");
       else host_write(addr, data, strb, "random write");
     end else if (kind < 100) begin
       host_read_only(addr, "random read");
