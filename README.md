@@ -300,15 +300,11 @@ is the specification's.
 - In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
   change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
   STEPPED clear. The top-level tests (`ptp_latch_*`) cover a step between an edge and its conversion.
-- The random host test with datagrams (`host_random_dg_*`) sends its frames with PTP accesses only while no
-  receive measurement waits, because such a frame's start of frame would complete the measurement with
-  receive times that the host model does not hold. Host arms of `RX_ARM` keep a PTP frame away until the next
-  reset of the run.
-- `ring_random_noring_s3` (the random ring test on the `no_ring` build with seed 3) fails on one check: a
-  random read of `RX_STATUS` shows TAG_MISMATCH of port 1 (bit 21) set where the reference model expects it
-  clear. The release 1.2 tree fails the same way, so the disagreement predates the PTP domain. It was found
-  when the PTP tests shifted the random streams of the testbench, and seeds 4 to 10 pass. Which side is wrong
-  has not been decided from the specification yet, and the entry stays in the list as a known issue.
+- The random host test with datagrams (`host_random_dg_*`) sends frames with PTP accesses only in every other
+  window between its resets, and makes no host arm of `RX_ARM` in those windows, because such a frame's start
+  of frame would complete a waiting measurement with receive times that the host model does not hold. The
+  run has twice the accesses of release 1.2 (6,000), so the windows without PTP frames keep the accesses of
+  the earlier run.
 - SYNC0 jitter: the target of the requirements (consecutive periods within the slew term plus one fine step)
   is met only when the slew term modulo one fine step (30 units of 2^-8 ns) is at most 13 units. Otherwise a
   period can change by one step more. The placement game in `make formal` shows that no rule which places
