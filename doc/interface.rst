@@ -4,7 +4,9 @@ Otley-DC interface specification
 Otley-DC keeps a 64-bit nanosecond system time with a 32-bit fraction of a
 nanosecond, stamps start-of-frame events and pin events against it, inserts it
 into passing datagrams, steers its rate to a reference with a hardware servo and
-drives two SYNC outputs from it. This document describes what you see at the
+drives two SYNC outputs from it. Beside system time it can keep PTP time, a
+second clock on the same ticks that a PTP stack in host software steers. This
+document describes what you see at the
 ports and in the registers, fully enough to verify the block from. Where two
 requests can meet on one register or resource, the outcome is given in the
 section of the unit that owns it and collected in `Concurrent requests`_.

@@ -73,11 +73,15 @@
        clock, an arm, mode change, step or host read against an edge or a
        conversion
      - `LATCH unit`_, subsection Events that meet
+   * - A PTP load or step next to a load or step of system time, and a
+       ``PTP_TRIM`` write against the next increment
+     - `PTP time domain`_, subsection PTP counter
    * - Host and datagram arms of the time pair in one clock, an arm of the
-       side that does not own the pair, a capture against a load or step of
-       either domain, a ``SYNC0`` arm against a rise, an activation or a
-       deactivation, and accesses of the PTP block interleaved with 64-bit
-       accesses of other registers
+       side that does not own the pair, a ``PTP_CTRL`` write against an arm,
+       a capture against a load or step of either domain, a frame that writes
+       ``OFFSET`` and arms a ``NOW`` pair, a ``SYNC0`` arm against a rise, an
+       activation, a deactivation or a stopped SYNC0, and accesses of the PTP
+       block interleaved with 64-bit accesses of other registers
      - `PTP time domain`_, subsections Two software stacks, Time pairs, One
        owner and Steps and STALE
    * - A LATCH domain write against an edge or a waiting capture

@@ -4,9 +4,9 @@ Time-datagram engine
 The datagram engine serves the byte slots of datagrams that address the register
 map while the frame passes. It inserts the compensated time into reads of
 system time, pairs a written reference time with the same frame's start of
-frame to form the time difference, stages datagram writes of the offset and the
-delay until the frame ends good, and serves reads of every other register from
-a snapshot.
+frame to form the time difference, stages datagram writes of the offset, the
+delay, the ring orientation and the time pair's arm until the frame ends good,
+and serves reads of every other register from a snapshot.
 
 Frame context
 ~~~~~~~~~~~~~

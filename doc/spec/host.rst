@@ -419,7 +419,7 @@ that is already set raises ``o_irq`` there.
 A source that the build leaves out has neither a status bit nor an enable
 bit. Both read as zero and ignore writes. These are ``IRQ_SYNC1`` without
 ``SYNC1_EN``, ``IRQ_LATCH0`` and ``IRQ_LATCH_OVERRUN`` with ``NUM_LATCH`` = 0,
-``IRQ_LATCH1`` with ``NUM_LATCH`` below 2, ``IRQ_SPEED`` without ``GBE_EN`` and
+``IRQ_LATCH1`` with ``NUM_LATCH`` below 2, ``IRQ_SPEED`` without ``GBE_EN``,
 ``IRQ_LINK`` without ``RING_EN`` and ``IRQ_PAIR`` without ``PTP_EN``.
 
 .. list-table::

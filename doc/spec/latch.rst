@@ -3,8 +3,9 @@ LATCH unit
 
 The LATCH unit stamps the rising and falling edges of two input pins against
 system time, or with ``PTP_EN`` = 1 against PTP time for an input that
-``PTP_CTRL`` puts in the PTP domain (section `PTP time domain`_). Each input has a slot for its rising edges and a slot for its
-falling edges, four slots in all. A slot captures the raw time of an edge and
+``PTP_CTRL`` puts in the PTP domain (section `PTP time domain`_). Each input
+has a slot for its rising edges and a slot for its falling edges, four slots
+in all. A slot captures the raw time of an edge and
 has the sequencer convert it to a 64-bit nanosecond timestamp with an 8-bit
 fraction (``JOB_LATCH0`` to ``JOB_LATCH3``). In single-event mode a slot keeps
 the first edge after you arm it, and in continuous mode it keeps the newest.
@@ -56,6 +57,8 @@ An edge that the slot keeps gets the timestamp
 where T(k) is the system time in clock k (section `Time base`_). This is the
 rule of `Timestamps and phase codes`_ with ``LATCH_LATENCY`` = 2, and it is the
 result of ``JOB_LATCH`` with ``a = {T(k).ns, T(k).frac[31:24]}`` and the code c.
+An input in the PTP domain takes PTP time P(k) in place of T(k), with the same
+job (section `PTP time domain`_, subsection LATCH inputs in the PTP domain).
 
 With ``FINE_EN`` = 0 the unit ignores ``i_latch_fine`` and converts every edge
 with c = 8. The timestamp then lies within 1 ns of the pin edge, because c = 8
@@ -72,7 +75,8 @@ armed.
 An edge finds its slot open when the input is in continuous mode or the slot is
 armed. Both are taken as they stand at the start of the clock of the edge, so a
 ``LATCH_CTRL`` write on the register path in clock c acts on edges from clock
-c + 1 on. An edge that finds its slot closed is ignored and changes nothing.
+c + 1 on. The domain bit of the input in ``PTP_CTRL`` is taken in the same
+way. An edge that finds its slot closed is ignored and changes nothing.
 
 An edge that finds its slot open is taken:
 
@@ -107,14 +111,14 @@ r ≤ k + 42.
    * - Clock
      - What happens
    * - k
-     - Edge at the input. The raw time T(k) and the code are captured at the
-       end of the clock
+     - Edge at the input. The raw time T(k), or P(k) in the PTP domain, the
+       code and the domain are captured at the end of the clock
    * - k + 1 to r - 1
      - Slot busy. A taken edge of the slot is dropped
    * - r
      - Result on the sequencer bus. At the end of the clock the timestamp, its
-       ``LATCH_FRAC`` byte, NEW and STEPPED are written. A taken edge of the
-       slot in this clock is captured
+       ``LATCH_FRAC`` byte, NEW, STEPPED and DOMAIN are written. A taken edge
+       of the slot in this clock is captured
    * - r + 1
      - A read on the register path returns the new value and NEW set.
        ``IRQ_LATCH0`` (slots 0 and 1) or ``IRQ_LATCH1`` (slots 2 and 3) pulses
@@ -132,13 +136,15 @@ source busy the spacing can grow to 42 clocks.
 Steps
 ~~~~~
 
-A conversion uses only the raw time captured at the edge, so a step of system
-time never changes it. A timestamp is always on the time scale of the clock
-of its edge. The STEPPED bit of a slot tells you that a step landed after the
-edge and before its timestamp was written. It is written with every timestamp
-and is one when the step strobe of the time base was high in any clock from
-k + 1 to r.
-A step whose strobe is high in clock k itself is already in T(k).
+A conversion uses only the raw time captured at the edge, so a step never
+changes it. A timestamp is always on the time scale of the clock of its edge.
+The STEPPED bit of a slot tells you that a step of the slot's domain landed
+after the edge and before its timestamp was written. It is written with every
+timestamp and is one when the step strobe of that domain was high in any clock
+from k + 1 to r. For a capture in the system domain this is the step strobe of
+the time base, and for one in the PTP domain the PTP step strobe, and a step of
+the other domain never sets it. A step whose strobe is high in clock k itself
+is already in the raw time of clock k.
 
 Registers
 ~~~~~~~~~
@@ -270,10 +276,15 @@ Events that meet
        slot is armed afterwards
    * - An edge in the clock of a mode write of its input
      - The edge is handled in the mode before the write
+   * - An edge in the clock of a ``PTP_CTRL`` write of its domain bit
+     - The edge is stamped in the domain before the write
+   * - A domain write while a capture of the input waits for its conversion
+     - The capture keeps its domain, and its timestamp lands with that
+       domain in DOMAIN
    * - An arm or a mode change while the slot converts
      - The conversion lands as usual and sets NEW. The new arm or mode applies
        to the edges that follow
-   * - A step between an edge and its result
+   * - A step of the slot's domain between an edge and its result
      - The timestamp is the time of the edge before the step, and STEPPED is set
        with it
    * - A host read of a slot in clock r

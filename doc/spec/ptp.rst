@@ -58,10 +58,10 @@ requests on consecutive clocks land on consecutive clocks, each with its own
 strobe.
 
 A landed PTP load or step raises the PTP step strobe for one clock, clock
-c + 3. It reaches the LATCH unit and the time pair and nothing else: it does
-not disarm a SYNC compare, does not discard a port measurement, and raises no
-``IRQ_STEP``. A system load or step does not move PTP time, and a PTP load or
-step does not move system time. The two counters share the request pipeline
+c + 3. It reaches only the LATCH unit and the time pair. It disarms no SYNC
+compare, discards no port measurement and raises no ``IRQ_STEP``. A system
+load or step does not move PTP time, and a PTP load or step does not move
+system time. The two counters share the request pipeline
 of the time base, and the register path carries one request per clock, so a
 system request and a PTP request never land in one clock.
 
@@ -79,13 +79,46 @@ current fraction.
 Two software stacks
 ~~~~~~~~~~~~~~~~~~~
 
-A drive with this domain usually runs two software stacks on one APB port: the
-DC driver, which owns every register outside the PTP block, and the PTP stack,
-which owns the PTP block (0x400 to 0x45F) and reads ``LATCH_STATUS`` and the
-LATCH timestamps of the inputs that it has put in the PTP domain. Neither
-stack writes a register of the other. The LATCH domain bits sit in
-``PTP_CTRL`` for this reason, so that no read-modify-write of ``LATCH_CTRL``
-by one stack can undo a write of the other.
+A drive with this domain usually runs two software stacks on one APB port.
+The PTP stack owns the PTP block (0x400 to 0x45F), and the DC driver owns every
+other register. Outside the PTP block the PTP stack writes only bits that act
+when written as one (LATCH arm bits, NEW, OVERRUN and ``IRQ_STATUS`` bits), so
+neither stack needs a read-modify-write of a register of the other. The
+LATCH domain bits sit in ``PTP_CTRL`` for this reason, so that no
+read-modify-write of ``LATCH_CTRL`` by one stack can undo a write of the
+other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Registers
+     - DC driver
+     - PTP stack
+   * - PTP block (``PTP_CTRL``, ``PTP_TRIM``, ``PTP_TIME``, ``PTP_LOAD``,
+       ``PTP_STEP`` and the pair registers)
+     - Reads
+     - Writes and reads
+   * - ``LATCH_CTRL`` mode bits (byte 0)
+     - Writes, also for the inputs in the PTP domain
+     - Never writes
+   * - ``LATCH_CTRL`` arm bits (byte 1)
+     - Arms its own inputs
+     - Arms the inputs in the PTP domain, writing byte 1 alone
+   * - ``LATCH_STATUS``, timestamps and ``LATCH_FRAC``
+     - Reads its own slots and clears their NEW and OVERRUN bits
+     - Reads the slots of the inputs in the PTP domain and clears their NEW
+       and OVERRUN bits
+   * - ``IRQ_ENABLE``
+     - Writes every enable, ``IRQ_PAIR`` included, because the stacks share
+       its bytes
+     - Never writes
+   * - ``IRQ_STATUS``
+     - Clears its own bits
+     - Clears ``IRQ_PAIR`` and the LATCH bits of its inputs
+   * - Every other register
+     - Writes and reads
+     - Reads at most
 
 The host interface keeps a second low-word staging register and a second
 high-word snapshot for the 64-bit registers of the PTP block (``PTP_TIME``,
@@ -95,8 +128,9 @@ access of one set never touches the staging or the snapshot of the other. A
 ``PTP_STEP_LO`` write, an ``OFFSET`` write pair and the ``PTP_STEP_HI`` write,
 in that order, therefore step PTP time by the whole 64-bit value. A
 ``PTP_TIME_LO`` read, a ``SYSTIME`` read pair and the ``PTP_TIME_HI`` read
-return one PTP time. Within one set the old rules hold: a low-word read of
-``PAIR_SYS`` between the two reads of ``PTP_TIME`` replaces the PTP snapshot.
+return one PTP time. Within one set the rules of that section still hold, so
+a low-word read of ``PAIR_SYS`` between the two reads of ``PTP_TIME`` replaces
+the PTP snapshot.
 
 Time pairs
 ~~~~~~~~~~
@@ -138,10 +172,19 @@ and at most two ticks, and the PTP time of the edge is P(k) - (T(k) - T), with
 an error far below a picosecond from the rate difference over these few
 nanoseconds.
 
-A ``SYNC0`` arm waits for a rise that only a running SYNC0 makes. An arm while
-SYNC0 is inactive stays armed until the first rise after a later activation,
-and a deactivation while armed leaves the arm in place. Nothing but a capture,
-an arm and a reset changes ARMED.
+For a ``SYNC0`` pair, a system step whose strobe is high in the capture clock
+k is already in T(k), while the edge was placed against T on the time scale
+from before the step. For that one pair T(k) - T is off by the step. Both
+halves of the pair are from after the step, so the pair still relates the two
+clocks and is not STALE.
+
+A ``SYNC0`` arm waits for a rise, and only a running SYNC0 makes one. An arm
+while SYNC0 is inactive, or after it has stopped (by a deactivation, at the
+end of a single-shot pulse, at a late target or at a refused activation),
+stays armed until the first rise after a later activation. A deactivation
+while armed leaves the arm in place, and so does a step that drops a pulse,
+because neither makes a rise. Nothing but a capture, an arm and a reset
+changes ARMED.
 
 One owner
 ~~~~~~~~~
@@ -164,13 +207,15 @@ or reads.
 
 ``PAIR_DG`` is read in the clock in which it decides: the strobe clock of a
 datagram byte, the path clock of a host arm, and clock F + 8 for a committed
-datagram arm, which is dropped without a count when ``PAIR_DG`` is 0 by then. A
-change of ``PAIR_DG`` leaves ARMED, VALID and the held pair as they are. The
-register path carries one access per clock, so the only arms of both sides in
-one clock are a host arm on the path in clock F + 8 and a datagram arm acting
-there, and ``PAIR_DG`` accepts exactly one of them. Every committed datagram
-arm acts exactly seven clocks after its commit, so two commits act one after
-the other in their order.
+datagram arm, which is dropped without a count when ``PAIR_DG`` is 0 by then.
+A ``PTP_CTRL`` write on the path in clock c changes ``PAIR_DG`` from clock
+c + 1, so an arm that decides in clock c still sees the old value. A change of
+``PAIR_DG`` leaves ARMED, VALID and the held pair as they are. The register
+path carries one access per clock, so the only arms of both sides in one clock
+are a host arm on the path in clock F + 8 and a datagram arm acting there, and
+``PAIR_DG`` accepts exactly one of them. Every committed datagram arm acts
+exactly eight clocks after its frame end, so two committed arms act one after
+the other in the order of their frames.
 
 The datagram arm makes no register-path access, so it changes no commit clock
 of ``DELAY``, ``OFFSET`` or ``RING`` and no host wait state. For the same
@@ -256,9 +301,10 @@ a byte at 0x444 is ignored and counted.
      - ``PTP_CTRL``
      - RW
      - 0
-     - [0] ``LATCH0_PTP``, [1] ``LATCH1_PTP``: input n stamps PTP time
-       (written with byte 0), [8] ``PAIR_DG``: datagrams own the pair (written
-       with byte 1). The bit of a removed LATCH input reads zero
+     - [0] ``LATCH0_PTP`` and [1] ``LATCH1_PTP``, set when input n stamps
+       PTP time, written with byte 0. [8] ``PAIR_DG``, set when datagrams own
+       the pair, written with byte 1. The bit of a removed LATCH input reads
+       zero
    * - 0x404
      - ``PTP_TRIM``
      - RW
@@ -328,15 +374,18 @@ Using the domain
 
 A PTP stack steers the domain from timestamps of a reference, typically a
 pulse per second or a faster pulse train from a grandmaster-locked device or a
-MAC's own clock, on a LATCH input in the PTP domain. Each timestamp minus the
-reference time of its pulse is the phase error of PTP time. Step once with
-``PTP_STEP`` to remove a large error, then write ``PTP_TRIM`` from a PI loop
-on the errors that follow. The rate error of the local oscillator does not
-enter this loop through the drift servo, because the servo never trims PTP
-time.
+MAC's own clock, on a LATCH input in the PTP domain. Set the input's bit in
+``PTP_CTRL``, and have the DC driver put the input in continuous mode. Each
+timestamp minus the reference time of its pulse is the phase error of PTP
+time. Step once with ``PTP_STEP`` to remove a large error, then write
+``PTP_TRIM`` from a PI loop on the errors that follow. A timestamp with
+STEPPED set was taken before your step landed, so leave it out of the loop.
+The drift servo never trims PTP time, so its corrections of system time do
+not disturb this loop.
 
 To place a SYNC0 edge on the PTP time scale, arm a ``SYNC0`` pair and read
 the pair after VALID is set. With T the target of that edge, the edge falls
-at PTP time ``PAIR_PTP`` - (``PAIR_SYS`` - T), and later targets T + n C map
-with the ratio of the two rates, which the two trims give. Re-arm after every
-step, and check STALE before you use a held pair.
+at PTP time ``PAIR_PTP`` - (``PAIR_SYS`` - T). Later targets T + n C map with
+the ratio of the two rates, which you take from two pairs or from ``TRIM``
+and ``PTP_TRIM``. Re-arm after every step, and check STALE before you use a
+held pair.

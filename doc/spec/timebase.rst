@@ -93,6 +93,11 @@ strobe. Writes of ``OFFSET`` in consecutive clocks therefore step in
 consecutive clocks, and the sum of their steps is the last value of
 ``OFFSET`` minus the value before the first write.
 
+With ``PTP_EN`` = 1 the loads and steps of PTP time pass through the same
+request pipeline to their own counter (section `PTP time domain`_), so at most
+one request of either counter arrives in any clock, and a PTP request never
+delays a request of system time.
+
 Step strobe
 ~~~~~~~~~~~
 
