@@ -100,20 +100,21 @@ specification.
 
 ## Using it
 
-The specification is `doc/interface.rst`. It gives the ports, the register map, the timing of every
-interface and the outcome wherever two requests meet. The design review table is `doc/design_review.rst`, and
-`doc/verification.rst` describes the testbenches, the models, the proofs, the coverage and the mutants.
+The specification (Otley-DC interface specification) gives the ports, the register map, the timing of every
+interface and the outcome wherever two requests meet. Otley-DC design review keeps the review table, and
+Otley-DC verification describes the testbenches, the models, the proofs, the coverage and the mutants. All
+three are in `doc/`.
 
 | Command | What it runs |
 |---|---|
 | `make ci` | The full check that CI runs: `lint`, `test`, `coverage`, `elab`, `formal` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on all twelve builds, waivers in `dv/lint/waivers.vlt` |
 | `make test` | Every self-checking test in `dv/tests.list` on the simulator, the three-node line included |
-| `make coverage` | Line and branch coverage of the RTL and the cover points in Verilator, over the subset given in `doc/verification.rst` |
+| `make coverage` | Line and branch coverage of the RTL and the cover points in Verilator, over the subset given in Otley-DC verification (section Coverage, subsection Subset) |
 | `make elab` | Structural checks of all twelve builds: no latch, combinational loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs under `dv/formal` and the exhaustive check of the SYNC placement rule |
 | `make mutants` | Every row of the mutant table `dv/mutants/mutants.tsv`, killed by its tests or proved equivalent |
-| `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI) |
+| `make synth` | Synthesis of the default and minimal builds at the ASAP7 slow corner (not in CI). `make synth-NAME` synthesizes one build, for example `make synth-no_ptp` |
 | `make pnr` | Synthesis, layout with the stock OpenROAD flow at the slow and fast corners and its checks for both builds, equivalence of both routed netlists, and the gate-level runs (not in CI) |
 | `make gls` | Gate-level host tests and a frame test on both synthesized netlists, from unknown register values (not in CI) |
 
