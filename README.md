@@ -155,9 +155,9 @@ Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `m
 
 The PTP time domain adds 2,460 cells to the default build against its allowance of 2,600: the default
 build had 19,615 cells in `make synth` on the tree before the addition, and the `no_ptp` build of this commit
-has 19,558. Most of it is the second counter (1,274 cells), the pair (494), the PTP registers (351), the
+has 19,558 (`make synth-no_ptp`). Most of it is the second counter (1,274 cells), the pair (494), the PTP registers (351), the
 second staging and snapshot of the host interface and the LATCH domain multiplexers. The two counters share
-the time base's request staging, which saved 278 cells against a PTP counter with its own.
+the time base's request staging.
 
 The worst path of the default build with ideal clocks runs in the SYNC generator from the pulse width
 register to the rise event, and the path that sets its layout estimate runs in the sequencer. The worst path
@@ -338,7 +338,7 @@ is the specification's.
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
   decode stops optimization), the datagram engine (1,962 against 1,300) and the monitor (1,827 against 950,
   most of it in its configuration registers). Both builds are within their totals. In the default build the
-  time pair takes 494 cells against its share of 320 in the architecture's split of the PTP allowance (144
+  time pair takes 494 cells against its guide of 320 within the PTP allowance (144
   capture flops with enables and a 14-flop delay line), and the PTP domain as a whole stays within its 2,600.
 - The margin of the worst slack with ideal clocks (+33.1 ps and +28.2 ps, `make synth`) comes from the
   synthesis reserve of 2% of the clock period. Synthesis trades any spare time for area until its own layout
