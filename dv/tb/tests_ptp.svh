@@ -275,6 +275,13 @@ task automatic ptp_rate_segment(string what);
   chk.note($sformatf("%s: PTP time compared over %0d clocks", what, tb_if.cycle - first));
 endtask
 
+// PTP_TRIM against the clamp of the specification as well as the model
+task automatic ptp_expect_trim(logic [31:0] expected, string what);
+  logic [31:0] data;
+  host_read(REG_PTP_TRIM, data, what);
+  if (ptp_build()) chk.check_eq(what, data, expected);
+endtask
+
 task automatic ptp_rate();
   logic [31:0] trims[$];
   ptp_start();
@@ -316,16 +323,31 @@ task automatic ptp_rate();
 
   chk.note("upper clamp from a write beyond it");
   host_write(REG_PTP_TRIM, 32'h0FFF_FFFF, 4'hF, "PTP_TRIM beyond the upper clamp");
-  host_read_only(REG_PTP_TRIM, "PTP_TRIM at the upper clamp");
+  ptp_expect_trim(32'd4_026_531, "PTP_TRIM at the upper clamp");
   ptp_rate_segment("upper clamp");
 
   chk.note("lower clamp from a write beyond it");
   host_write(REG_PTP_TRIM, 32'hF000_0001, 4'hF, "PTP_TRIM beyond the lower clamp");
-  host_read_only(REG_PTP_TRIM, "PTP_TRIM at the lower clamp");
+  ptp_expect_trim(-32'sd4_026_531, "PTP_TRIM at the lower clamp");
   ptp_rate_segment("lower clamp");
   host_read_time("system time unmoved by the PTP trim");
   ptp_finish();
 endtask
+
+// Side of the low word's wrap on which the last PTP request landed: +1 with
+// the low word and fraction at most two ticks below the wrap, -1 with them at
+// most two ticks past it, 0 otherwise
+function automatic int ptp_wrap_side();
+  longint unsigned strobe;
+  logic [95:0] held;
+  logic [63:0] below;
+  strobe = hmodel.ptp.counter.strobe_edges[$];
+  held = hmodel.ptp.counter.at(strobe - 1);
+  below = -held[63:0];
+  if (below != 0 && below <= 2 * PTP_TICK[63:0]) return 1;
+  if (held[63:0] < 2 * PTP_TICK[63:0]) return -1;
+  return 0;
+endfunction
 
 // PTP loads and steps near the low word's wrap, back to back, and beside
 // system steps
@@ -346,14 +368,25 @@ task automatic ptp_load_step();
   ptp_start();
   host_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'hF, "every interrupt enabled");
   foreach (steps[s]) begin
+    int unsigned below;
+    int unsigned past;
     if (s == 7) steps[7] = {$urandom, $urandom};
     chk.note($sformatf("PTP step by 0x%016h near the low-word wrap", steps[s]));
-    for (int j = 0; j < 16; j++) begin
-      host_write64(REG_PTP_LOAD_LO, 64'h0000_0007_0000_0000 - 64'(j) - 64'd12, "PTP load");
+    below = 0;
+    past  = 0;
+    for (int j = 0; j < 24; j++) begin
+      host_write64(REG_PTP_LOAD_LO, 64'h0000_0007_0000_0000 - 64'(j) - 64'd4, "PTP load");
       host_write64(REG_PTP_STEP_LO, steps[s], "PTP step");
+      if (ptp_build() && ptp_wrap_side() > 0) below++;
+      if (ptp_build() && ptp_wrap_side() < 0) past++;
       clk_rst.clocks(j % 3);
       ptp_read_time("after the step", j[0]);
     end
+    chk.note($sformatf("%0d steps landed within two ticks below the wrap, %0d within two past it",
+                       below, past));
+    if (ptp_build())
+      chk.check(below != 0 && past != 0, $sformatf(
+                "steps by 0x%016h landed on both sides of the low word's wrap", steps[s]));
   end
   host_read_only(REG_IRQ_STATUS, "no IRQ_STEP from PTP steps");
 
@@ -400,27 +433,52 @@ task automatic ptp_load_step();
     host_read_time("system time beside a PTP step");
   end
 
-  chk.note("a PTP step placed around a datagram OFFSET commit");
-  for (int shift = -1; shift <= 3; shift++) begin
-    ptp_open_frame();
-    for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(shift + 5 + 3 * b));
-    host_write(REG_PTP_STEP_LO, 32'h0000_1111, 4'hF, "PTP_STEP_LO");
-    clk_rst.drive_point();
-    frame_end = tb_if.cycle + 1 + 6;
-    fork
-      begin
-        clk_rst.before_edge(longint'(frame_end) + shift);
-        apb.access(1'b1, REG_PTP_STEP_HI, 32'h0000_0000, 4'hF, result);
+  // A load shows its landing clock in every later read, where a step does not
+  for (int load = 0; load < 2; load++) begin
+    logic [11:0] request;
+    int unsigned ptp_first;
+    int unsigned ptp_second;
+    request = load ? REG_PTP_LOAD_LO : REG_PTP_STEP_LO;
+    chk.note($sformatf("a PTP %s placed around a datagram OFFSET commit", load ? "load" : "step"));
+    ptp_first  = 0;
+    ptp_second = 0;
+    for (int shift = -1; shift <= 3; shift++) begin
+      ptp_open_frame();
+      for (int b = 0; b < 8; b++)
+        host_dg_write(REG_OFFSET_LO + 12'(b), 8'(shift + 5 + 3 * b + 40 * load));
+      host_write(request, 32'h0000_1111, 4'hF, "low word");
+      clk_rst.drive_point();
+      frame_end = tb_if.cycle + 1 + 6;
+      fork
+        begin
+          clk_rst.before_edge(longint'(frame_end) + shift);
+          apb.access(1'b1, request + 12'h4, 32'(load * (shift + 8)), 4'hF, result);
+        end
+        begin
+          clk_rst.before_edge(frame_end);
+          ptp_good_end();
+        end
+      join
+      host_check_write(result, $sformatf("high word at F%s", host_rel(shift)));
+      host_wait_known();
+      ptp_read_time("after the commit");
+      host_read_time("after the commit");
+
+      // Tell which strobe came first when they fall in neighbouring clocks
+      if (ptp_build()) begin
+        longint unsigned sys_strobe;
+        longint unsigned ptp_strobe;
+        sys_strobe = hmodel.time_base.strobe_edges[$];
+        ptp_strobe = hmodel.ptp.counter.strobe_edges[$];
+        chk.note($sformatf("PTP strobe in clock %0d, offset step strobe in clock %0d", ptp_strobe,
+                           sys_strobe));
+        if (ptp_strobe + 1 == sys_strobe) ptp_first++;
+        if (sys_strobe + 1 == ptp_strobe) ptp_second++;
       end
-      begin
-        clk_rst.before_edge(frame_end);
-        ptp_good_end();
-      end
-    join
-    host_check_write(result, $sformatf("PTP_STEP_HI at F%s", host_rel(shift)));
-    host_wait_known();
-    ptp_read_time("after the commit");
-    host_read_time("after the commit");
+    end
+    if (ptp_build())
+      chk.check(ptp_first != 0 && ptp_second != 0,
+                "PTP and offset step strobes fell in neighbouring clocks in both orders");
   end
   host_read_only(REG_IRQ_STATUS, "IRQ_STEP from the system steps only");
   ptp_finish();
@@ -625,15 +683,15 @@ task automatic ptp_rise_after(longint unsigned x, output longint unsigned k,
 endtask
 
 // The SYNC0 target of a pair taken at a rise: T(k) lies above a target and
-// at most two ticks after it
-task automatic ptp_check_sync0_pair(string what);
+// at most two ticks after it, less a system step that lands in clock k
+task automatic ptp_check_sync0_pair(string what, input logic [63:0] landed = 64'h0);
   logic [95:0] sys;
   logic [95:0] lead;
   logic [63:0] target;
   longint unsigned k;
   hmodel.settle(tb_if.cycle);
   k = hmodel.ptp.capture_clock;
-  sys = hmodel.time_base.at(k);
+  sys = hmodel.time_base.at(k) - {landed, 32'h0};
   target = ptp_sync_start + ((sys[95:32] - ptp_sync_start) / PTP_SYNC_CYCLE) * PTP_SYNC_CYCLE;
   lead = sys - {target, 32'h0};
   if (lead == 0) lead = sys - {target - PTP_SYNC_CYCLE, 32'h0};
@@ -657,6 +715,51 @@ function automatic longint unsigned ptp_next_rise(longint unsigned rise);
   foreach (ptp_rises[i]) if (ptp_rises[i] == rise && i >= 2) return ptp_rises[i-2] + PTP_SYNC_3_CLOCKS;
   return rise + PTP_SYNC_CLOCKS;
 endfunction
+
+// A SYNC0 arm taken at a rise with a load or step whose strobe falls delta
+// clocks from that rise. A PTP strobe leaves the rise in place. A system
+// strobe in the clock before the rise drops it, because the output would
+// change at the end of the strobe clock (the specification, section SYNC
+// generator, subsection Steps), so the arm is taken at a later rise. In the
+// clock of the rise the output has already changed, and the pair holds the
+// stepped system time.
+task automatic ptp_sync0_near_strobe(logic [11:0] request, logic [63:0] value, int delta,
+                                     string kind);
+  longint unsigned rise;
+  longint unsigned planned;
+  longint unsigned taken;
+  bit              system;
+  string           what;
+  system = request == REG_STEP_LO;
+  what = $sformatf("%s strobe at the rise%s", kind, host_rel(delta));
+  ptp_rise_after(tb_if.cycle, rise);
+  planned = ptp_next_rise(rise);
+  ptp_arm(PAIR_SYNC0, {what, ": SYNC0 arm"});
+  ptp_write64_at(longint'(planned) + delta - 3, request, value, what);
+  ptp_rise_after(rise, taken);
+  if (ptp_build()) begin
+    longint unsigned strobe;
+    strobe = system ? hmodel.time_base.strobe_edges[$] : hmodel.ptp.counter.strobe_edges[$];
+    chk.note($sformatf("%s: strobe in clock %0d, rise planned in clock %0d, taken in clock %0d",
+                       what, strobe, planned, taken));
+    chk.check_eq({what, ": strobe in the planned clock"}, strobe, longint'(planned) + delta);
+  end
+  if (system && delta < 0)
+    chk.check(taken > planned, $sformatf(
+              "%s: no rise in clock %0d, first rise in clock %0d", what, planned, taken));
+  else chk.check_eq({what, ": rise in the planned clock"}, taken, planned);
+  ptp_expect_status(delta > 0 ? 5'b11110 : 5'b11010, what);
+  ptp_read_pair(what);
+  ptp_check_sync0_pair(what, (system && delta == 0) ? value : 64'h0);
+  chk.check_eq({what, ": pair taken at the rise"}, hmodel.ptp.capture_clock, taken);
+
+  // Let three rises of the stepped grid pass before the next prediction
+  if (system) begin
+    ptp_rise_after(taken, rise);
+    ptp_rise_after(rise, rise);
+    ptp_rise_after(rise, rise);
+  end
+endtask
 
 task automatic ptp_pair_sync0();
   longint unsigned rise;
@@ -722,6 +825,14 @@ task automatic ptp_pair_sync0();
   end
   chk.check(now_hits != 0, "a NOW arm fell in the clock of a rise");
 
+  chk.note("SYNC0 pairs around PTP loads and steps, then around system steps");
+  for (int delta = -1; delta <= 1; delta++) begin
+    ptp_sync0_near_strobe(REG_PTP_LOAD_LO, 64'h0000_0200_0000_0000 + 64'(delta), delta, "PTP load");
+    ptp_sync0_near_strobe(REG_PTP_STEP_LO, {32'h0000_0001, $urandom}, delta, "PTP step");
+  end
+  for (int delta = 1; delta >= -1; delta--)
+    ptp_sync0_near_strobe(REG_STEP_LO, -64'd1000, delta, "system step");
+
   chk.note("deactivation while armed, then a new activation");
   ptp_arm(PAIR_SYNC0, "SYNC0 arm");
   ptp_rise_after(tb_if.cycle, rise);
@@ -737,6 +848,24 @@ task automatic ptp_pair_sync0();
   ptp_read_pair("pair after the second activation");
   ptp_check_sync0_pair("pair after the second activation");
   chk.check_eq("pair taken at the first rise after the activation", hmodel.ptp.capture_clock, rise);
+
+  chk.note("SYNC0 arm while SYNC0 is stopped, then a new activation");
+  ptp_sync_stop("deactivation");
+  arm_clock = tb_if.cycle;
+  clk_rst.clocks(PTP_SYNC_CLOCKS);
+  ptp_arm(PAIR_SYNC0, "SYNC0 arm while stopped");
+  clk_rst.clocks(2 * PTP_SYNC_CLOCKS);
+  ptp_expect_status(5'b11001, "armed while SYNC0 is stopped");
+  foreach (ptp_rises[i])
+    chk.check(ptp_rises[i] <= arm_clock, $sformatf("no rise while stopped, seen in clock %0d",
+                                                   ptp_rises[i]));
+  ptp_sync_activate("third activation");
+  ptp_rise_after(arm_clock, rise);
+  ptp_expect_status(5'b11010, "taken after the third activation");
+  ptp_read_pair("pair after the third activation");
+  ptp_check_sync0_pair("pair after the third activation");
+  chk.check_eq("pair taken at the first rise after the third activation",
+               hmodel.ptp.capture_clock, rise);
   ptp_sync_stop("end");
   ptp_finish();
 endtask
@@ -838,6 +967,13 @@ task automatic ptp_pair_steps();
     ptp_expect_status(5'b01001, "a step while armed sets no STALE");
     ptp_arm(PAIR_NOW, "NOW arm");
     ptp_expect_status(5'b00010, "new pair");
+    clk_rst.drive_point();
+    ptp_request_at(step_kind, tb_if.cycle + 6);
+    clk_rst.clocks(4);
+    ptp_expect_status(5'b00110, "STALE after the next step");
+    ptp_arm(PAIR_NOW, "NOW arm clears STALE");
+    ptp_expect_status(5'b00010, "new pair, STALE clear");
+    ptp_read_pair("pair after the STALE one");
   end
 
   chk.note("zero steps and trim writes set no STALE");
@@ -848,6 +984,20 @@ task automatic ptp_pair_steps();
   clk_rst.clocks(6);
   ptp_expect_status(5'b00010, "no STALE after zero steps");
   ptp_finish();
+endtask
+
+// The pair of a frame that wrote OFFSET and armed NOW holds the frame's own
+// offset step, whose strobe falls after the frame end and no later than the
+// capture
+task automatic ptp_check_own_step(longint unsigned frame_end, string what);
+  longint unsigned strobe;
+  ptp_read_pair(what);
+  if (!ptp_build()) return;
+  strobe = hmodel.time_base.strobe_edges[$];
+  chk.check(strobe > frame_end && strobe <= hmodel.ptp.capture_clock, $sformatf(
+            "%s: offset step strobe in clock %0d, frame end at edge %0d, pair of clock %0d",
+            what, strobe, frame_end, hmodel.ptp.capture_clock));
+  chk.check_eq({what, ": pair taken at F + 8"}, hmodel.ptp.capture_clock, frame_end + 8);
 endtask
 
 // STALE from the offset step of a datagram commit, without and with an arm
@@ -884,6 +1034,7 @@ task automatic ptp_stale_dg();
     clk_rst.clocks(12);
     host_wait_known();
     ptp_expect_status(5'b00010, "own step, not STALE");
+    ptp_check_own_step(frame_end, "NOW pair of the OFFSET frame");
     ptp_open_frame();
     for (int b = 0; b < 8; b++) host_dg_write(REG_OFFSET_LO + 12'(b), 8'(b + 3 + 16 * n));
     ptp_frame_end(1'b1, frame_end);
@@ -926,7 +1077,7 @@ task automatic ptp_owner_test();
   clk_rst.clocks(12);
   ptp_expect_status(5'b00010, "datagram pair");
   ptp_read_pair("datagram pair");
-  chk.check_eq("datagram pair taken at F + 8", hmodel.ptp.capture_clock, frame_end + 8);
+  if (ptp_build()) chk.check_eq("datagram pair taken at F + 8", hmodel.ptp.capture_clock, frame_end + 8);
   host_read_only(REG_DG_IGNORED, "no ignored byte");
   ptp_dg_arm_frame(PAIR_SYNC0, 1'b1, frame_end);
   clk_rst.clocks(12);
@@ -964,6 +1115,8 @@ task automatic ptp_owner_test();
                      $sformatf("host SYNC0 arm at F + 8 %0d", delta));
       clk_rst.clocks(4);
       ptp_read_pair($sformatf("owner %0d, host arm at F + 8 %0d", owner, delta));
+      ptp_expect_status(owner ? 5'b00010 : 5'b01001,
+                        $sformatf("owner %0d takes the arm of its side", owner));
     end
   end
   host_read_only(REG_DG_IGNORED, "a committed arm dropped at F + 8 counts nothing");
@@ -1017,7 +1170,7 @@ task automatic ptp_owner_test();
   ptp_dg_arm_frame(PAIR_NOW, 1'b1, frame_end, 64'h0000_0000_0012_3457 + hmodel.offset, 1'b1);
   clk_rst.clocks(12);
   ptp_expect_status(5'b00010, "pair with its own step, not STALE");
-  ptp_read_pair("pair of the OFFSET frame");
+  ptp_check_own_step(frame_end, "pair of the OFFSET frame");
   host_read_time("system time after the frame");
   ptp_open_frame();
   host_dg_write(REG_DELAY, 8'h10);
@@ -1025,10 +1178,11 @@ task automatic ptp_owner_test();
   host_dg_write(REG_PAIR_ARM, 8'h00);
   host_dg_end_with_byte(REG_FWD1, 1'b1, 1'b0, 8'h00);
   ptp_last_end = tb_if.cycle;
+  frame_end = tb_if.cycle;
   clk_rst.clocks(20);
   host_wait_known();
   ptp_expect_status(5'b00010, "DELAY, OFFSET and a byte in the end clock: not STALE");
-  ptp_read_pair("pair of the late OFFSET commit");
+  ptp_check_own_step(frame_end, "pair of the late OFFSET commit");
   host_read_only(REG_IRQ_STATUS, "IRQ_STATUS");
   ptp_finish();
 endtask
@@ -1068,6 +1222,22 @@ task automatic ptp_latch_pin_check(int s, string what);
   latch_pin_checked++;
   chk.check(error >= -limit && error <= limit,
             $sformatf("%s slot %0d: PTP timestamp is %0d/256 ns from its pin edge", what, s, error));
+endtask
+
+// STEPPED and DOMAIN of the rising slots against the specification: input 0
+// rose in clock e, input 1 no earlier, and each landed at least three clocks
+// after the strobe clocks that count
+task automatic ptp_latch_rise_status(longint unsigned e, bit stepped0, bit stepped1,
+                                     logic [1:0] domains, string what);
+  logic [31:0] data;
+  host_read(REG_LATCH_STATUS, data, {what, " LATCH_STATUS"});
+  if (!ptp_build()) return;
+  chk.check_eq({what, ": edge clock of slot 0"}, hmodel.latch.stamp_edge[0], e);
+  chk.check_eq({what, ": STEPPED of slot 0"}, data[12], stepped0);
+  chk.check_eq({what, ": DOMAIN of slot 0"}, data[16], domains[0]);
+  if (NUM_LATCH < 2) return;
+  chk.check_eq({what, ": STEPPED of slot 2"}, data[14], stepped1);
+  chk.check_eq({what, ": DOMAIN of slot 2"}, data[18], domains[1]);
 endtask
 
 task automatic ptp_latch();
@@ -1126,6 +1296,9 @@ task automatic ptp_latch();
       latch_wait_idle();
       ptp_latch_all($sformatf("%s step strobe at edge clock + %0d", kind == 0 ? "PTP" : "system",
                               1 + delta));
+      ptp_latch_rise_status(e, kind == 0 && delta >= 0, kind == 1 && delta >= 0, 2'b01,
+                            $sformatf("%s step strobe at edge clock + %0d",
+                                      kind == 0 ? "PTP" : "system", 1 + delta));
       latch_clear();
     end
   end
@@ -1142,6 +1315,9 @@ task automatic ptp_latch();
     latch_write_at(longint'(e) + delta, REG_PTP_CTRL, 32'h0, 4'h1, "domain write near the edge");
     latch_wait_idle();
     ptp_latch_all($sformatf("domain write at edge clock %0d", delta));
+    ptp_latch_rise_status(e, 1'b0, 1'b0, {1'b0, delta >= 0},
+                          $sformatf("domain write at edge clock %0d", delta));
+    for (int s = 0; s < NUM_LATCH_SLOTS; s++) ptp_latch_pin_check(s, "domain write");
     latch_clear();
   end
   ptp_unwatch();
@@ -1201,6 +1377,12 @@ task automatic ptp_build_check();
   logic [31:0] data;
   longint unsigned frame_end;
   ptp_start();
+
+  // Read twice, because the fraction of PTP time is zero in every eighth clock
+  repeat (2) begin
+    host_read(REG_PTP_TIME_FRAC, data, "PTP_TIME_FRAC before the first PTP_TIME_LO read");
+    chk.check_eq("PTP_TIME_FRAC before the first PTP_TIME_LO read", data, 32'h0);
+  end
   host_read_only(REG_ID, "ID");
   host_read(REG_ID, data, "ID");
   chk.check_eq("ID bit 14 is PTP_EN", data[14], ptp_build());
