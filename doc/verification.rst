@@ -245,58 +245,124 @@ rise after it. The LATCH model captures P(k) for an input in the PTP domain
 and writes DOMAIN and STEPPED by the slot's own domain. The datagram model
 stages byte 0x444 or counts it as ignored by ``PAIR_DG``.
 
-The ``ptp_*`` entries of ``dv/tests.list`` check every read against the model
-in the clock of its path access:
+The ``ptp_*`` entries of ``dv/tests.list`` check every APB read against the
+model in the clock of its path access, and every datagram byte against the
+model's group value in the clock of its read. Where the specification fixes a
+value outright (a clamp, a ``PAIR_STATUS`` word, a STEPPED or DOMAIN bit), the
+test also checks it against that value. The table gives each case that the
+PTP time domain is tested for, the entries that run it and the builds they run
+on. The default, ``no_fine`` and ``no_latch`` builds have ``PTP_EN`` on, and
+the minimal and ``no_ptp`` builds have it off.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 20 16 40 24
 
-   * - Test
-     - What it drives
-   * - ``ptp_rate``
-     - PTP time over 1 ms at trim zero and at each clamp, the clamps written
-       from beyond them, read back and against the model
-   * - ``ptp_load_step``
-     - PTP loads and steps of -1, +1 and ±2^32 ns at the low word's wrap,
-       back to back, and next to system steps in both orders
-   * - ``ptp_access_mix``
-     - PTP 64-bit reads and writes interleaved with 64-bit accesses of other
-       registers both ways, and within the PTP set
-   * - ``ptp_pair_now``
-     - ``NOW`` pairs read by APB and by datagram
-   * - ``ptp_pair_sync0``
-     - ``SYNC0`` arms with SYNC0 stopped, activated, deactivated while armed,
-       and in the clock of a rise, each pair against its target
-   * - ``ptp_pair_steps``
-     - Captures in the clock of each kind of step and in the clock before,
-       STALE from each kind and cleared by an arm
-   * - ``ptp_stale_dg``
-     - The frame that writes ``OFFSET`` and arms ``NOW``, and a datagram
-       offset step after a capture
-   * - ``ptp_owner``
-     - ``PAIR_DG``, datagram arms in good, bad and aborted frames, arms of
-       both sides in one clock under each owner, arms of the other side while
-       the owner reads, and owner changes while armed
-   * - ``ptp_latch``
-     - LATCH inputs in each domain, a PTP step and a system step between an
-       edge and its conversion, and domain writes around a waiting edge
-   * - ``ptp_dg_access``
-     - Datagram reads of the PTP block and its ignored writes
-   * - ``ptp_build``, ``ptp_reset``
-     - The PTP block with and without ``PTP_EN``, and reset with a datagram
-       arm on its way and a staged low word
+   * - Case
+     - Test
+     - Stimulus and checks
+     - Builds
+   * - PTP time at trim zero and at both clamps
+     - ``ptp_rate``
+     - 1 ms at each trim, written from beyond each clamp. ``PTP_TIME`` every
+       4,000 clocks, ``PTP_TRIM`` against the model and ±4,026,531
+     - default. Without ``PTP_EN`` in ``ptp_build``
+   * - Loads and steps near the low word's wrap
+     - ``ptp_load_step``
+     - Steps of -1, +1, ±2^32 ns and others landing within two ticks below
+       and past the wrap (both counted as hit), loads landing at the wrap.
+       ``PTP_TIME`` after each
+     - default
+   * - Loads and steps in one clock
+     - ``ptp_load_step``
+     - Cannot occur (one request per clock, section PTP time domain,
+       subsection PTP counter). A PTP load or step lands in the clock before
+       and after a datagram offset step (both orders counted as hit), and
+       requests run back to back. Both times after each
+     - default
+   * - A pair in each mode
+     - ``ptp_pair_now``, ``ptp_pair_sync0``
+     - Host ``NOW`` arms, ``SYNC0`` arms at running rises and in the clock of
+       a rise. Pair, status and ``IRQ_PAIR`` against the model, a ``SYNC0``
+       pair's system time 0 to 2 ticks after its target
+     - default, ``no_fine``
+   * - A pair in the clock of a system step, a PTP step and a PTP load
+     - ``ptp_pair_steps``, ``ptp_pair_sync0``
+     - ``NOW`` arms in the clock before, of and after the strobe of each kind
+       of step. ``SYNC0`` arms whose rise falls one clock before, in and after
+       a PTP load or step strobe or a system step strobe. A system strobe in
+       the clock before a rise drops that rise, so the pair comes from a
+       later one. Pair and status against the model and the fixed status
+     - default, ``no_fine``
+   * - ``STALE`` from each kind of step, cleared by an arm
+     - ``ptp_pair_steps``, ``ptp_stale_dg``, ``ptp_pair_sync0``
+     - Host load, host step, host and datagram offset step, PTP load and PTP
+       step after a ``NOW`` pair, and after a ``SYNC0`` pair. Cleared by a
+       ``SYNC0`` and by a ``NOW`` arm, not set while armed or by zero steps
+     - default
+   * - A frame that writes ``OFFSET`` and arms ``NOW``
+     - ``ptp_stale_dg``, ``ptp_owner``
+     - With and without ``DELAY`` and a byte in the end clock. ``STALE``
+       clear, pair against the model, taken at F + 8 after its own offset
+       strobe
+     - default, ``no_ptp``
+   * - Arms of both sides in one clock, arms of the side that does not own
+       the pair
+     - ``ptp_owner``
+     - Host ``SYNC0`` arm at F + 7, F + 8 and F + 9 against a datagram
+       ``NOW`` arm at F + 8 under each owner, with the owner's outcome as a
+       fixed status. Arms of the other side while the owner reads by APB and
+       by datagram. ``DG_IGNORED`` against the model
+     - default, ``no_ptp``
+   * - A datagram arm in a good and in a bad frame
+     - ``ptp_owner``
+     - Good, bad and aborted frames and two arm bytes in one frame. Status,
+       ``DG_STATUS`` and ``DG_IGNORED``
+     - default, ``no_ptp``
+   * - 64-bit accesses of the PTP group interleaved with others
+     - ``ptp_access_mix``
+     - Writes and reads of each set inside a 64-bit access of the other, both
+       ways, across both wraps, and within the PTP set
+     - default, minimal
+   * - ``SYNC0`` arms with SYNC0 inactive, activated and deactivated
+     - ``ptp_pair_sync0``, ``ptp_pair_now``
+     - An arm before the first activation, an arm before a deactivation and
+       an arm while stopped, each taken at the first rise after the next
+       activation. Fixed status while waiting, no rise while stopped
+     - default, ``no_fine``
+   * - LATCH inputs in each domain, a step between an edge and its
+       conversion, a domain write with an edge waiting
+     - ``ptp_latch``
+     - Both inputs in each domain, continuous mode, PTP and system strobes from
+       the edge clock to four clocks after it, domain writes two clocks around
+       the edge. Slots and ``LATCH_STATUS`` against the model, STEPPED and
+       DOMAIN of the rising slots against the specification, PTP stamps
+       against the pin time
+     - default, one input, ``no_fine``. Without ``PTP_EN`` in ``ptp_build``
+   * - Reads of PTP time and of a pair by APB and by datagram
+     - ``ptp_pair_now``, ``ptp_dg_access``
+     - The whole PTP block and partly mapped groups by datagram, every
+       register by APB. Datagram writes ignored and counted, but the arm
+     - default, minimal, ``no_ptp``
+   * - Every build with and without ``PTP_EN``
+     - ``ptp_build``, ``ptp_reset``
+     - ``ID``, every PTP word after reset and after writes of ones,
+       ``PTP_TIME_FRAC`` before the first ``PTP_TIME_LO`` read, ``IRQ_PAIR``,
+       byte 0x444, DOMAIN, and a reset with an arm on its way
+     - default, minimal, ``no_ptp``, ``no_latch``
 
 Each of fifteen one-line changes of the model, made on a copy, failed its
-test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two cases of the
-architecture's list cannot occur at the ports: a system and a PTP step in one
-clock (every request comes from the register path, one per clock, and lands
-three clocks later), and PTP requests in consecutive clocks over APB, so
-``ptp_load_step`` puts the strobes in neighbouring clocks and requests back to
-back. A host arm cannot act in the clock before the strobe of its own host
-request, so ``ptp_pair_steps`` takes those pairs with datagram arms. The host
-model drives no broken byte-interface spacing, so an arm byte staged while
-commits of the previous frame end wait is not run.
+test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two more failed
+the checks added for the table: a ``SYNC0`` pair marked STALE by a strobe in
+its own clock (``ptp_pair_sync0``) and a domain write that acts in its own
+clock (``ptp_latch``). The fixed checks were each run once with the opposite
+expectation, and each failed. A host arm cannot act in the clock before the
+strobe of its own host request, so ``ptp_pair_steps`` takes those pairs with
+datagram arms. The host model drives no broken byte-interface spacing, so an
+arm byte staged while commits of the previous frame end wait is not run. The
+random host tests (``host_random_*``) read and write the PTP registers by
+APB, and the one with datagrams also reads the PTP block and arms the pair in
+its frames.
 
 Three-node line
 ---------------
