@@ -326,9 +326,10 @@ the minimal and ``no_ptp`` builds have it off.
      - default, minimal
    * - ``SYNC0`` arms with SYNC0 inactive, activated and deactivated
      - ``ptp_pair_sync0``, ``ptp_pair_now``
-     - An arm before the first activation, an arm before a deactivation and
-       an arm while stopped, each taken at the first rise after the next
-       activation. Fixed status while waiting, no rise while stopped
+     - An arm before the first activation, before a deactivation, while
+       deactivated and after a step past the target has stopped SYNC0, each
+       taken at the first rise after the next activation. Fixed status while
+       waiting, no rise while stopped
      - default, ``no_fine``
    * - LATCH inputs in each domain, a step between an edge and its
        conversion, a domain write with an edge waiting

@@ -866,6 +866,23 @@ task automatic ptp_pair_sync0();
   ptp_check_sync0_pair("pair after the third activation");
   chk.check_eq("pair taken at the first rise after the third activation",
                hmodel.ptp.capture_clock, rise);
+
+  chk.note("SYNC0 arm while SYNC0 is stopped by a late target, then a new activation");
+  host_write64(REG_STEP_LO, 64'd10_000, "step past the next SYNC0 target");
+  arm_clock = tb_if.cycle;
+  ptp_arm(PAIR_SYNC0, "SYNC0 arm after the late target");
+  clk_rst.clocks(3 * PTP_SYNC_CLOCKS);
+  ptp_expect_status(5'b11001, "armed while SYNC0 is stopped by a late target");
+  foreach (ptp_rises[i])
+    chk.check(ptp_rises[i] <= arm_clock, $sformatf("no rise after a late target, seen in clock %0d",
+                                                   ptp_rises[i]));
+  ptp_sync_activate("activation after the late target");
+  ptp_rise_after(arm_clock, rise);
+  ptp_expect_status(5'b11010, "taken after the activation");
+  ptp_read_pair("pair after the late target");
+  ptp_check_sync0_pair("pair after the late target");
+  chk.check_eq("pair taken at the first rise after the activation that follows the late target",
+               hmodel.ptp.capture_clock, rise);
   ptp_sync_stop("end");
   ptp_finish();
 endtask
