@@ -43,3 +43,5 @@ time, and the test that covers the line was run against the PTP RTL. Each change
 - A host arm cannot take the pair in the clock before a strobe that its own host request raises, because an
   APB write is on the path three clocks after the previous one. `ptp_pair_steps` takes those pairs with
   datagram arms acting at F + 8.
+| A `SYNC0` pair marked STALE by a step strobe in its own capture clock | `ptp_pair_sync0` |
+| A LATCH domain write acting in its own clock | `ptp_latch` |
