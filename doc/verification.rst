@@ -286,6 +286,14 @@ in the clock of its path access:
    * - ``ptp_build``, ``ptp_reset``
      - The PTP block with and without ``PTP_EN``, and reset with a datagram
        arm on its way and a staged low word
+   * - ``ptp_owner_switch``
+     - ``PAIR_DG`` written both ways in the clock in which a committed
+       datagram arm acts (F + 8) and in the clocks on either side, a dropped
+       arm leaving ``DG_IGNORED`` at zero
+   * - ``ptp_sync0_steps``
+     - ``SYNC0`` pairs with the strobe of a host step, a host ``OFFSET`` step
+       or a PTP step of either sign in the clock before the rise, in its
+       clock and in the clock after it
 
 Each of fifteen one-line changes of the model, made on a copy, failed its
 test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two cases of the

@@ -1316,6 +1316,234 @@ task automatic run_ptp_test(string name, output bit found);
     "ptp_dg_access": ptp_dg_access();
     "ptp_build": ptp_build_check();
     "ptp_reset": ptp_reset();
+    "ptp_owner_switch": ptp_owner_switch();
+    "ptp_sync0_steps": ptp_sync0_steps();
     default: found = 1'b0;
   endcase
+endtask
+
+// PAIR_DG written in the clock in which a committed datagram arm acts and in
+// the clocks on either side, both ways. A datagram NOW arm meets a waiting
+// host SYNC0 arm and a datagram SYNC0 arm meets a held host pair, so the
+// status tells an accepted arm from a dropped one.
+task automatic ptp_owner_switch();
+  longint unsigned frame_end;
+  longint unsigned write_clock;
+  logic     [31:0] data;
+  int unsigned     dropped_before;
+  int unsigned     accepted;
+  int unsigned     dropped;
+  ptp_start();
+  host_write(REG_IRQ_ENABLE, 32'(1) << IRQ_PAIR, 4'hF, "IRQ_PAIR enabled");
+  host_write64(REG_PTP_LOAD_LO, 64'h0000_0020_0000_0000, "PTP load");
+  accepted = 0;
+  dropped  = 0;
+  for (int to_host = 1; to_host >= 0; to_host--) begin
+    for (int mode = PAIR_NOW; mode <= PAIR_SYNC0; mode++) begin
+      // From host to datagrams the arm was staged under PAIR_DG = 1, so the
+      // bit was cleared in between, in the frame or after its end
+      for (int clear_late = 0; clear_late <= 1 - to_host; clear_late++) begin
+        for (int delta = -1; delta <= 1; delta++) begin
+          string what;
+          bit    accept;
+          what = $sformatf("PAIR_DG %0d to %0d at F + 8 %s%0d, datagram %s arm%s", to_host,
+                           1 - to_host, (delta < 0) ? "-" : "+", (delta < 0) ? -delta : delta,
+                           (mode == PAIR_SYNC0) ? "SYNC0" : "NOW",
+                           clear_late ? ", cleared after the frame end" : "");
+          chk.note(what);
+
+          // Leave the state that the datagram arm replaces
+          ptp_set_owner(1'b0);
+          ptp_arm(1 - mode, "host arm");
+          ptp_expect_status((mode == PAIR_SYNC0) ? 5'b00010 : 5'b01001, {what, ": before"});
+          host_write(REG_DG_IGNORED, 32'h0, 4'hF, "clear DG_IGNORED");
+          host_write(REG_DG_STATUS, 32'hFF, 4'hF, "clear DG_STATUS");
+          host_write(REG_IRQ_STATUS, 32'(1) << IRQ_PAIR, 4'hF, "clear IRQ_PAIR");
+
+          // Stage the arm under PAIR_DG = 1 and commit it
+          ptp_set_owner(1'b1);
+          ptp_open_frame();
+          host_dg_write(REG_PAIR_ARM, 8'(mode));
+          if (!to_host && !clear_late) ptp_set_owner(1'b0);
+          ptp_frame_end(1'b1, frame_end);
+          if (!to_host && clear_late)
+            latch_write_at(frame_end + 4, REG_PTP_CTRL, 32'h0, 4'h2, "PAIR_DG cleared at F + 4");
+
+          // Write PAIR_DG next to the acting clock
+          dropped_before = hmodel.ptp.arms_dropped;
+          write_clock = longint'(frame_end) + 8 + delta;
+          latch_write_at(write_clock, REG_PTP_CTRL, {23'h0, 1'(1 - to_host), 8'h0}, 4'h2,
+                         {what, ": PTP_CTRL"});
+          accept = to_host ? (write_clock >= frame_end + 8) : (write_clock <= frame_end + 7);
+          if (accept) accepted++;
+          else dropped++;
+          clk_rst.clocks(4);
+
+          // Outcome by the specification, then every register against the model
+          if (accept)
+            ptp_expect_status((mode == PAIR_SYNC0) ? 5'b01001 : 5'b00010, {what, ": accepted"});
+          else ptp_expect_status((mode == PAIR_SYNC0) ? 5'b00010 : 5'b01001, {what, ": dropped"});
+          chk.check_eq({what, ": model drops the arm"}, hmodel.ptp.arms_dropped - dropped_before,
+                       !accept);
+          if (accept && mode == PAIR_NOW)
+            chk.check_eq({what, ": pair taken at F + 8"}, hmodel.ptp.capture_clock, frame_end + 8);
+          ptp_read_pair(what);
+          host_read(REG_DG_IGNORED, data, {what, ": DG_IGNORED"});
+          chk.check_eq({what, ": a dropped committed arm counts nothing"}, data, 32'h0);
+          host_read_only(REG_DG_STATUS, {what, ": DG_STATUS"});
+          host_read_only(REG_PTP_CTRL, {what, ": PTP_CTRL"});
+          ptp_irq_pair_bit(what);
+        end
+      end
+    end
+  end
+  chk.note($sformatf("%0d committed arms accepted, %0d dropped", accepted, dropped));
+  ptp_finish();
+endtask
+
+// SYNC0 pairs with a step strobe in the clock before the rise, in the clock of
+// the rise and in the clock after it, for a host step, a host OFFSET step and
+// a PTP step of either sign. The rise is predicted from the three before it,
+// which at trim zero repeat every 6,400 clocks.
+
+// Wait for three rises after clock x and return the last
+task automatic ptp_three_rises(longint unsigned x, output longint unsigned last);
+  int unsigned count;
+  last = 0;
+  repeat (8 * PTP_SYNC_CLOCKS) begin
+    count = 0;
+    foreach (ptp_rises[i]) if (ptp_rises[i] > x) count++;
+    if (count >= 3) begin
+      last = ptp_rises[$];
+      break;
+    end
+    clk_rst.clocks(1);
+  end
+  chk.check(last != 0, $sformatf("three o_sync0 rises after clock %0d", x));
+endtask
+
+// T(k) less a step, against a SYNC0 target: above it by at most two ticks
+task automatic ptp_check_lead(string what, longint unsigned k, logic [63:0] target,
+                              logic [63:0] step);
+  logic [95:0] sys;
+  logic [95:0] lead;
+  hmodel.settle(tb_if.cycle);
+  sys  = hmodel.time_base.at(k);
+  lead = sys - {step, 32'h0} - {target, 32'h0};
+  chk.check(lead != 0 && lead <= 2 * PTP_TICK, $sformatf(
+            "%s: T(%0d) = %0h less the step %0d ns is %0h after the target %0d ns",
+            what,
+            k,
+            sys,
+            longint'(step),
+            lead,
+            target
+            ));
+endtask
+
+function automatic bit ptp_rose_in(longint unsigned k);
+  foreach (ptp_rises[i]) if (ptp_rises[i] == k) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic ptp_sync0_steps();
+  ptp_step_kind_e  kinds[3];
+  longint unsigned settled;
+  longint unsigned rise;
+  longint unsigned k;
+  longint unsigned strobe;
+  longint unsigned taken;
+  logic     [95:0] sys;
+  logic     [63:0] target;
+  logic     [63:0] step;
+  logic     [63:0] value;
+  logic     [31:0] data;
+  logic     [31:0] sync_status;
+  logic            err;
+  bit              system;
+  kinds = '{PTP_KIND_STEP, PTP_KIND_OFFSET, PTP_KIND_PTP_STEP};
+  ptp_start();
+  chk.check(ptp_build(), "the build has the PTP domain");
+  host_write(REG_IRQ_ENABLE, 32'(1) << IRQ_PAIR, 4'hF, "IRQ_PAIR enabled");
+  host_write64(REG_PTP_LOAD_LO, 64'h0000_0040_0000_0000, "PTP load");
+  ptp_sync_activate("SYNC0 running");
+  ptp_arm(PAIR_SYNC0, "first SYNC0 arm");
+  ptp_rise_after(tb_if.cycle, taken);
+  ptp_expect_status(5'b11010, "first SYNC0 pair");
+  settled = tb_if.cycle;
+
+  foreach (kinds[n]) begin
+    system = kinds[n] != PTP_KIND_PTP_STEP;
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      for (int delta = -1; delta <= 1; delta++) begin
+        string what;
+        what = $sformatf("%s of %s sign, strobe at the rise %s%0d", kinds[n].name(),
+                         (sign > 0) ? "positive" : "negative", (delta < 0) ? "-" : "+",
+                         (delta < 0) ? -delta : delta);
+        chk.note(what);
+
+        // Predict the next rise and its target from the rises since the last step
+        ptp_three_rises(settled, rise);
+        k = ptp_rises[ptp_rises.size()-3] + PTP_SYNC_3_CLOCKS;
+        hmodel.settle(tb_if.cycle);
+        sys = hmodel.time_base.at(rise);
+        target = ptp_sync_start + ((sys[95:32] - ptp_sync_start) / PTP_SYNC_CYCLE) * PTP_SYNC_CYCLE;
+        ptp_check_lead({what, ": rise before"}, rise, target, 64'h0);
+        target += PTP_SYNC_CYCLE;
+
+        // Arm, then step with its strobe next to the predicted rise
+        ptp_arm(PAIR_SYNC0, {what, ": SYNC0 arm"});
+        chk.check(apb.last.done_edge - 1 > rise, {what, ": arm after the rise before"});
+        step  = 64'(sign * (1000 + int'($urandom_range(0, 999))));
+        value = (kinds[n] == PTP_KIND_OFFSET) ? hmodel.offset + step : step;
+        strobe = longint'(k) + delta;
+        ptp_write64_at(strobe - 3, ptp_request_reg(kinds[n]), value, {what, ": request"});
+        chk.check(system ? hmodel.ptp.sys_strobe(strobe) : hmodel.ptp.ptp_strobe(strobe),
+                  {what, ": model strobe in the planned clock"});
+
+        // PAIR_STATUS in the clock after the rise
+        latch_read_at(k + 1, REG_PAIR_STATUS, data, {what, ": PAIR_STATUS after the rise"});
+        chk.check_eq({what, ": PAIR_STATUS in the clock after the rise"}, data[4:0],
+                     (system && delta < 0) ? 5'b11001 : 5'b11010);
+
+        if (system && delta < 0) begin
+          // A system step strobe in the clock before the rise drops it
+          clk_rst.clocks(4);
+          chk.check(!ptp_rose_in(k), {what, ": no rise in the predicted clock"});
+          if (!FINE_EN && sign > 0) begin
+            // The compare was disarmed and its target is now behind the time
+            clk_rst.clocks(2 * PTP_SYNC_CLOCKS);
+            apb.read(REG_SYNC_STATUS, sync_status, err);
+            chk.check(sync_status[0] === 1'b0 && sync_status[10] === 1'b1, $sformatf(
+                      "%s: SYNC0 stopped with LATE0, SYNC_STATUS 0x%08h", what, sync_status));
+            ptp_expect_status(5'b11001, {what, ": still armed"});
+            ptp_sync_activate({what, ": activation after LATE0"});
+            target = ptp_sync_start;
+          end else begin
+            // Without the fine grid the compare was disarmed and its target
+            // is checked again; with it the target counts as taken
+            if (FINE_EN) target += PTP_SYNC_CYCLE;
+          end
+          ptp_rise_after(strobe, taken);
+          chk.check_eq({what, ": pair taken at the first rise after the strobe"},
+                       hmodel.ptp.capture_clock, taken);
+          ptp_check_lead({what, ": pair"}, taken, target, 64'h0);
+          ptp_expect_status(5'b11010, {what, ": pair from after the step"});
+        end else begin
+          ptp_rise_after(k - 1, taken);
+          chk.check_eq({what, ": rise in the predicted clock"}, taken, k);
+          chk.check_eq({what, ": pair taken at the rise"}, hmodel.ptp.capture_clock, k);
+          ptp_check_lead({what, ": pair"}, k, target, (system && delta == 0) ? step : 64'h0);
+          ptp_expect_status((delta > 0) ? 5'b11110 : 5'b11010,
+                            (delta > 0) ? {what, ": STALE"} : {what, ": not STALE"});
+        end
+        ptp_read_pair(what);
+        ptp_irq_pair_bit(what);
+        host_write(REG_IRQ_STATUS, 32'(1) << IRQ_PAIR, 4'hF, "clear IRQ_PAIR");
+        settled = tb_if.cycle;
+      end
+    end
+  end
+  ptp_sync_stop("end");
+  ptp_finish();
 endtask
