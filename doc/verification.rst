@@ -351,12 +351,32 @@ the minimal and ``no_ptp`` builds have it off.
        ``PTP_TIME_FRAC`` before the first ``PTP_TIME_LO`` read, ``IRQ_PAIR``,
        byte 0x444, DOMAIN, and a reset with an arm on its way
      - default, minimal, ``no_ptp``, ``no_latch``
+   * - ``PAIR_DG`` written in the clock in which a committed datagram arm
+       acts
+     - ``ptp_owner_switch``
+     - ``PAIR_DG`` written both ways at F + 7, F + 8 and F + 9 for ``NOW`` and
+       ``SYNC0`` arms, with the opposite state left waiting. Accepted from
+       F + 8 on for 1 to 0, up to F + 7 for 0 to 1, as fixed status. Pair,
+       ``DG_STATUS``, ``PTP_CTRL`` and ``IRQ_PAIR`` against the model,
+       ``DG_IGNORED`` at zero
+     - default
+   * - A ``SYNC0`` pair in the clock of a step strobe
+     - ``ptp_sync0_steps``
+     - The strobe of a host step, a host ``OFFSET`` step or a PTP step of
+       either sign in the clock before the predicted rise, in its clock and
+       in the clock after it. Pair and status against the model, STALE
+       clear and T(k) less the step within two ticks of the target for a
+       strobe in the rise clock
+     - default, ``no_fine``
 
 Each of fifteen one-line changes of the model, made on a copy, failed its
 test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two more failed
 the checks added for the table: a ``SYNC0`` pair marked STALE by a strobe in
 its own clock (``ptp_pair_sync0``) and a domain write that acts in its own
-clock (``ptp_latch``). The fixed checks were each run once with the opposite
+clock (``ptp_latch``). Five more failed the two same-clock tests: ``PAIR_DG``
+acting from its write clock and a dropped datagram arm accepted
+(``ptp_owner_switch``), and STALE set at a capture and either half of a pair
+taken from before a step in its clock (``ptp_sync0_steps``). The fixed checks were each run once with the opposite
 expectation, and each failed. A host arm cannot act in the clock before the
 strobe of its own host request, so ``ptp_pair_steps`` takes those pairs with
 datagram arms. The host model drives no broken byte-interface spacing, so an

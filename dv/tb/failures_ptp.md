@@ -45,3 +45,8 @@ time, and the test that covers the line was run against the PTP RTL. Each change
   datagram arms acting at F + 8.
 | A `SYNC0` pair marked STALE by a step strobe in its own capture clock | `ptp_pair_sync0` |
 | A LATCH domain write acting in its own clock | `ptp_latch` |
+| `PAIR_DG` acting from the clock of its write | `ptp_owner_switch` |
+| A committed datagram arm accepted after `PAIR_DG` was cleared | `ptp_owner_switch` |
+| A `SYNC0` pair marked STALE at its capture | `ptp_sync0_steps` |
+| The system half of a `SYNC0` pair taken from before a step in its clock | `ptp_sync0_steps` |
+| The PTP half of a `SYNC0` pair taken from before a PTP step in its clock | `ptp_sync0_steps` |
