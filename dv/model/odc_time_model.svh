@@ -182,6 +182,9 @@ class odc_host_model;
 
   localparam int unsigned DG_STATUS_WINDOW = 8;
 
+  // Byte-interface spacing, in clocks
+  localparam int unsigned DG_SPACING = 42;
+
   // Clocks from a port-0 start of frame to the clock after the last frame-job
   // result, with the sequencer idle so the job is granted in its request clock
   localparam int unsigned FRAME_JOB_DONE = 9;
@@ -249,6 +252,15 @@ class odc_host_model;
   logic            [ 7:0] dg_offset_strb;
   logic            [ 7:0] dg_ring_data;
   logic            [ 3:0] dg_ring_strb;
+
+  // Last frame end, and the accesses of the open frame that meet commits of
+  // the previous frame end under a broken spacing
+  bit                     dg_end_seen;
+  longint unsigned        dg_end_edge;
+  bit                     dg_frame_deferred;
+  bit                     dg_dropped;
+  longint unsigned        dg_access_edge;
+  bit                     dg_access_taken;
 
   // Clock in which the word being valued is on the path
   longint unsigned        query_edge;
@@ -337,6 +349,12 @@ class odc_host_model;
     dg_offset_strb = '0;
     dg_ring_data = '0;
     dg_ring_strb = '0;
+    dg_end_seen = 1'b0;
+    dg_end_edge = 0;
+    dg_frame_deferred = 1'b0;
+    dg_dropped = 1'b0;
+    dg_access_edge = 0;
+    dg_access_taken = 1'b0;
     rx_armed = 1'b0;
     rx_frame_armed = 1'b0;
     rx_settle_edge = 0;
@@ -582,9 +600,12 @@ class odc_host_model;
 
   // Group of two 32-bit registers as a datagram read sees it in clock x
   function logic [63:0] peek_group(logic [11:3] group, longint unsigned x);
+    bit known;
     settle(x);
     query_edge = x;
     if (group[11:7] == PTP_BLOCK) return ptp.group_value(group, x);
+    if (group == REG_OFFSET_LO[11:3] || group == REG_SYNC0_START_LO[11:3])
+      return group_value(group, x, known);
     return {word_value({group, 3'b100}), word_value({group, 3'b000})};
   endfunction
 
@@ -684,6 +705,51 @@ class odc_host_model;
     dg_writes.insert(index, item);
   endfunction
 
+  // SPACING for an early byte, frame end or start of frame at edge n
+  function void dg_spacing(longint unsigned n);
+    dg_status[1] = 1'b1;
+    irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
+  endfunction
+
+  // Clock in which the last commit of an earlier frame end competes, when
+  // that is after edge n, or 0
+  function longint unsigned dg_waiting_commit(longint unsigned n);
+    longint unsigned last;
+    last = 0;
+    foreach (dg_writes[i])
+      if (dg_writes[i].kind != DG_ARM && dg_writes[i].path_edge - 1 > n && dg_writes[i].path_edge - 1 > last)
+        last = dg_writes[i].path_edge - 1;
+    return last;
+  endfunction
+
+  // Access of a byte of the open frame sampled at edge n. The first one that
+  // meets waiting commits competes in clock n + 1 and moves each commit of that
+  // clock or later one clock on; a later one before the last commit is dropped.
+  // Returns 0 for a dropped access. The read and the RX_ARM write of one byte
+  // are one access.
+  function bit dg_frame_access(longint unsigned n);
+    longint unsigned last;
+    longint unsigned moved[$];
+    if (n == dg_access_edge) return dg_access_taken;
+    dg_access_edge = n;
+    dg_access_taken = 1'b0;
+    last = dg_waiting_commit(n);
+    if (last != 0 && dg_frame_deferred) return 1'b0;
+    if (last != 0) begin
+      dg_frame_deferred = 1'b1;
+      foreach (dg_writes[i]) begin
+        if (dg_writes[i].kind == DG_ARM || dg_writes[i].path_edge - 1 < n + 1) continue;
+        dg_compete.delete(dg_writes[i].path_edge - 1);
+        dg_writes[i].path_edge++;
+        moved.push_back(dg_writes[i].path_edge - 1);
+      end
+      foreach (moved[i]) dg_access(moved[i]);
+    end
+    dg_access(n + 1);
+    dg_access_taken = 1'b1;
+    return 1'b1;
+  endfunction
+
   // Measurement complete in clock x: ARMED falls and the event pulses
   function void rx_complete(longint unsigned x);
     rx_armed = 1'b0;
@@ -751,8 +817,12 @@ class odc_host_model;
       dg_status[3] = 1'b1;
       irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
     end
+    if (dg_end_seen && n < dg_end_edge + DG_SPACING) dg_spacing(n);
+    if (dg_had_frame && n < dg_sof_edge + SEQ_BUDGET + 2)
+      $error("host model: start of frame %0d clocks after the previous one is not modeled", n - dg_sof_edge);
     dg_frame_open  = 1'b1;
     dg_had_frame   = 1'b1;
+    dg_frame_deferred = 1'b0;
     dg_snap_valid  = 1'b0;
     dg_delay_strb  = '0;
     dg_offset_strb = '0;
@@ -770,21 +840,38 @@ class odc_host_model;
 
   // Datagram read strobe sampled at edge n. Returns the clock in which its
   // group is read on the path, or 0 when the strobe makes no access.
+  // A read dropped behind waiting commits returns 0 and sets dg_dropped.
   function longint unsigned dg_read_strobe(logic [11:0] addr, longint unsigned n);
+    dg_dropped = 1'b0;
     if (!dg_frame_open) return 0;
+    if (n < dg_sof_edge + DG_SPACING) dg_spacing(n);
     if (addr >= REG_SYSTIME_LO && addr <= REG_SYSTIME_HI + 12'h3) return 0;
     if (dg_snap_valid && dg_snap_group == addr[11:3]) return 0;
+    if (!dg_frame_access(n)) begin
+      dg_dropped = 1'b1;
+      return 0;
+    end
     dg_snap_valid = 1'b1;
     dg_snap_group = addr[11:3];
-    dg_access(n + 1);
     return n + 2;
   endfunction
 
   // Datagram write strobe sampled at edge n (not a system-time byte)
+  // A DELAY, OFFSET or RING byte before the last waiting commit of the
+  // previous frame end is dropped, and so is an RX_ARM byte whose access is.
   function void dg_write_strobe(logic [11:0] addr, logic [7:0] data, longint unsigned n);
+    bit staged_write;
+    dg_dropped = 1'b0;
     if (!dg_frame_open) return;
+    if (n < dg_sof_edge + DG_SPACING) dg_spacing(n);
     if (addr >= REG_SYSTIME_LO && addr <= REG_SYSTIME_HI + 12'h3) begin
       $error("host model: reference writes are not modeled (byte 0x%03h)", addr);
+      return;
+    end
+    staged_write = addr[11:2] == REG_DELAY[11:2] || addr[11:3] == REG_OFFSET_LO[11:3] ||
+        (ring_en && addr[11:2] == REG_RING[11:2]);
+    if (staged_write && dg_waiting_commit(n) != 0) begin
+      dg_dropped = 1'b1;
       return;
     end
     if (addr[11:2] == REG_DELAY[11:2]) begin
@@ -794,8 +881,8 @@ class odc_host_model;
       dg_offset_data[8*addr[2:0]+:8] = data;
       dg_offset_strb[addr[2:0]] = 1'b1;
     end else if (addr[11:2] == REG_RX_ARM[11:2]) begin
-      dg_access(n + 1);
-      dg_queue(n + 2, DG_ARM, '0, '0);
+      if (dg_frame_access(n)) dg_queue(n + 2, DG_ARM, '0, '0);
+      else dg_dropped = 1'b1;
     end else if (ring_en && addr[11:2] == REG_RING[11:2]) begin
       dg_ring_data[8*addr[1:0]+:8] = data;
       dg_ring_strb[addr[1:0]] = 1'b1;
@@ -809,6 +896,9 @@ class odc_host_model;
     longint unsigned clock;
     if (!dg_frame_open) return;
     dg_frame_open = 1'b0;
+    if (ok && n < dg_sof_edge + DG_SPACING) dg_spacing(n);
+    dg_end_seen = 1'b1;
+    dg_end_edge = n;
 
     // A byte in the clock of the frame end that makes an access goes first
     clock = dg_compete.exists(n + 1) ? n + 2 : n + 1;
