@@ -1316,6 +1316,456 @@ task automatic run_ptp_test(string name, output bit found);
     "ptp_dg_access": ptp_dg_access();
     "ptp_build": ptp_build_check();
     "ptp_reset": ptp_reset();
+    "ptp_arm_spacing": ptp_arm_spacing();
     default: found = 1'b0;
   endcase
+endtask
+
+// Pair arms under a broken byte-interface spacing: frame A stages commits and
+// ends good at edge F, and frame B opens at F + 1 while they still wait
+typedef struct {
+  longint unsigned at;
+  bit              sof;
+  bit              strobe;
+  logic     [11:0] addr;
+  bit              rd;
+  bit              wr;
+  logic     [ 7:0] data;
+  bit              frame_end;
+  bit              ok;
+} ptp_spacing_slot_t;
+
+typedef struct {
+  logic [11:0] addr;
+  bit          rd;
+  bit          wr;
+  logic [7:0]  data;
+} ptp_spacing_byte_t;
+
+int unsigned ptp_spacing_dropped;
+int unsigned ptp_spacing_arm_bytes;
+int unsigned ptp_spacing_arms_waiting;
+logic [63:0] ptp_spacing_offset;
+
+function automatic ptp_spacing_byte_t ptp_spacing_arm_byte(bit mode);
+  return '{addr: REG_PAIR_ARM, rd: 1'b0, wr: 1'b1, data: {7'h0, mode}};
+endfunction
+
+function automatic ptp_spacing_byte_t ptp_spacing_read_byte(logic [11:0] addr);
+  return '{addr: addr, rd: 1'b1, wr: 1'b0, data: 8'h00};
+endfunction
+
+function automatic ptp_spacing_byte_t ptp_spacing_write_byte(logic [11:0] addr, logic [7:0] data);
+  return '{addr: addr, rd: 1'b0, wr: 1'b1, data: data};
+endfunction
+
+function automatic void ptp_spacing_put(ref ptp_spacing_slot_t slots[$], input longint unsigned at,
+                                        input ptp_spacing_byte_t item);
+  ptp_spacing_slot_t slot;
+  slot = '{at: at, sof: 1'b0, strobe: 1'b1, addr: item.addr, rd: item.rd, wr: item.wr,
+           data: item.data, frame_end: 1'b0, ok: 1'b0};
+  slots.push_back(slot);
+endfunction
+
+// Drive the slots at their edges, tell the model, and check every read byte
+// at its return: the group as the model holds it one clock after its path
+// clock, the snapshot, or 0 for a read dropped behind waiting commits
+task automatic ptp_spacing_drive(ptp_spacing_slot_t slots[$], string what);
+  longint unsigned strobe_at [$];
+  logic     [11:0] strobe_addr[$];
+  longint unsigned serve_at  [$];
+  logic     [63:0] group_at  [longint unsigned];
+  logic     [11:3] group_of  [longint unsigned];
+  longint unsigned last;
+  last = slots[$].at;
+  fork
+    begin
+      longint unsigned snap_path;
+      bit              frame_b;
+      snap_path = 0;
+      frame_b = 1'b0;
+      foreach (slots[i]) begin
+        longint unsigned n;
+        n = slots[i].at;
+        clk_rst.before_edge(n);
+        if (slots[i].sof) begin
+          tb_if.sof_valid = 4'b0001;
+          tb_if.sof_phase[0] = 5'($urandom_range(0, 15));
+          hmodel.dg_start_of_frame(n);
+          ptp_last_sof = n;
+          snap_path = 0;
+          frame_b = 1'b1;
+        end
+        if (slots[i].strobe) begin
+          tb_if.dg_valid = 1'b1;
+          tb_if.dg_read  = slots[i].rd;
+          tb_if.dg_write = slots[i].wr;
+          tb_if.dg_addr  = slots[i].addr;
+          tb_if.dg_wdata = slots[i].data;
+          if (slots[i].rd) begin
+            longint unsigned path;
+            path = hmodel.dg_read_strobe(slots[i].addr, n);
+            if (path != 0) begin
+              snap_path = path;
+              group_of[path] = slots[i].addr[11:3];
+            end
+            strobe_at.push_back(n);
+            strobe_addr.push_back(slots[i].addr);
+            serve_at.push_back(hmodel.dg_dropped ? 0 : snap_path);
+            chk.check(hmodel.dg_dropped || snap_path != 0, $sformatf(
+                      "%s: byte 0x%03h is served by a group read", what, slots[i].addr));
+            if (hmodel.dg_dropped) begin
+              ptp_spacing_dropped++;
+              chk.note($sformatf("%s: read of 0x%03h at edge %0d dropped behind waiting commits",
+                                 what, slots[i].addr, n));
+            end
+          end
+          if (slots[i].wr) begin
+            hmodel.dg_write_strobe(slots[i].addr, slots[i].data, n);
+            if (slots[i].addr == REG_PAIR_ARM) begin
+              ptp_spacing_arm_bytes++;
+              if (frame_b && hmodel.dg_waiting_commit(n) != 0) ptp_spacing_arms_waiting++;
+            end
+            if (hmodel.dg_dropped) begin
+              ptp_spacing_dropped++;
+              chk.note($sformatf("%s: write of 0x%03h at edge %0d dropped behind waiting commits",
+                                 what, slots[i].addr, n));
+            end else if (frame_b && slots[i].addr[11:3] == REG_OFFSET_LO[11:3]) begin
+              ptp_spacing_offset[8*slots[i].addr[2:0]+:8] = slots[i].data;
+            end
+          end
+        end
+        if (slots[i].frame_end) begin
+          tb_if.dg_frame_end = 1'b1;
+          tb_if.dg_frame_ok  = slots[i].ok;
+          hmodel.dg_frame_end(slots[i].ok, n);
+          ptp_last_end = n;
+        end
+        clk_rst.clocks(1);
+        tb_if.sof_valid    = '0;
+        tb_if.dg_valid     = 1'b0;
+        tb_if.dg_read      = 1'b0;
+        tb_if.dg_write     = 1'b0;
+        tb_if.dg_frame_end = 1'b0;
+        tb_if.dg_frame_ok  = 1'b0;
+      end
+    end
+    begin
+      int unsigned index;
+      index = 0;
+      while (tb_if.cycle < last + DG_RD_LATENCY + 2) begin
+        @(posedge clk);
+        if (group_of.exists(tb_if.cycle))
+          group_at[tb_if.cycle] = hmodel.peek_group(group_of[tb_if.cycle], tb_if.cycle);
+        if (index < strobe_at.size() && tb_if.cycle + 1 == strobe_at[index] + DG_RD_LATENCY) begin
+          logic [7:0] expected;
+          expected = 8'h00;
+          if (serve_at[index] != 0) expected = group_at[serve_at[index]][8*strobe_addr[index][2:0]+:8];
+          chk.check(tb_if.dg_rvalid === 1'b1 && tb_if.dg_rdata === expected, $sformatf(
+                    "%s: datagram byte 0x%03h at edge %0d (group read in clock %0d): rvalid %b data 0x%02h, expected 0x%02h",
+                    what,
+                    strobe_addr[index],
+                    strobe_at[index],
+                    serve_at[index],
+                    tb_if.dg_rvalid,
+                    tb_if.dg_rdata,
+                    expected
+                    ));
+          ptp_dg_bytes_checked++;
+          index++;
+        end else begin
+          chk.check(tb_if.dg_rvalid === 1'b0, $sformatf(
+                    "%s: o_dg_rvalid without a strobe at edge %0d", what, tb_if.cycle + 1));
+        end
+      end
+      chk.check_eq({what, ": datagram bytes returned"}, index, strobe_at.size());
+    end
+  join
+endtask
+
+// Frame A writes DELAY, OFFSET and RING bytes as asked, may arm the pair, and
+// ends good at edge F with a read of the DELAY group in the same clock, so
+// its commits compete from F + 2. Frame B opens at F + 1, sends its bytes at
+// F + 2 on, and ends at F + b_end. A host read of host_addr can be set up at
+// F + host_at.
+task automatic ptp_spacing_case(string what, bit a_delay, bit a_offset, bit a_ring, int a_arm,
+                                ptp_spacing_byte_t b_bytes[$], int b_end, bit b_ok,
+                                output longint unsigned frame_end, output longint unsigned b_frame_end,
+                                input int host_at = 0, input logic [11:0] host_addr = REG_PAIR_STATUS);
+  ptp_spacing_slot_t slots[$];
+  ptp_spacing_slot_t slot;
+  longint unsigned   at;
+  logic       [63:0] offset_value;
+  apb_result_t       result;
+
+  chk.note(what);
+  ptp_open_frame();
+  clk_rst.drive_point();
+  at = tb_if.cycle + 2;
+  // Step back only, so that SYNC0 never finds its target late
+  offset_value = hmodel.offset - 64'($urandom_range(40, 400));
+  if (a_delay) begin
+    ptp_spacing_put(slots, at, ptp_spacing_write_byte(REG_DELAY, 8'($urandom_range(16, 255))));
+    ptp_spacing_put(slots, at + 2, ptp_spacing_write_byte(REG_DELAY + 12'h1, 8'h01));
+    at += 4;
+  end
+  if (a_offset) begin
+    for (int b = 0; b < 8; b++)
+      ptp_spacing_put(slots, at + longint'(2 * b), ptp_spacing_write_byte(REG_OFFSET_LO + 12'(b), offset_value[8*b+:8]));
+    at += 16;
+  end
+  if (a_ring) begin
+    ptp_spacing_put(slots, at, ptp_spacing_write_byte(REG_RING, 8'h00));
+    at += 2;
+  end
+  if (a_arm >= 0) begin
+    ptp_spacing_put(slots, at, ptp_spacing_arm_byte(a_arm[0]));
+    at += 2;
+  end
+
+  // Good end of A with a read access in its clock
+  frame_end = at + 4;
+  ptp_spacing_put(slots, frame_end, ptp_spacing_read_byte(REG_DELAY));
+  slots[$].frame_end = 1'b1;
+  slots[$].ok = 1'b1;
+
+  // B opens one clock after the end of A
+  slot = '{at: frame_end + 1, sof: 1'b1, strobe: 1'b0, addr: '0, rd: 1'b0, wr: 1'b0, data: '0,
+           frame_end: 1'b0, ok: 1'b0};
+  slots.push_back(slot);
+  // An OFFSET byte of B writes one below the byte of A, so that it steps back
+  // where it is kept
+  foreach (b_bytes[i]) begin
+    ptp_spacing_byte_t item;
+    item = b_bytes[i];
+    if (item.wr && item.addr[11:3] == REG_OFFSET_LO[11:3]) begin
+      item.data = offset_value[8*item.addr[2:0]+:8];
+      if (item.data != 0) item.data--;
+    end
+    ptp_spacing_put(slots, frame_end + 2 + longint'(i), item);
+  end
+  b_frame_end = frame_end + longint'(b_end);
+  chk.check(b_end > 1 + b_bytes.size(), {what, ": B ends after its last byte"});
+  slot = '{at: b_frame_end, sof: 1'b0, strobe: 1'b0, addr: '0, rd: 1'b0, wr: 1'b0, data: '0,
+           frame_end: 1'b1, ok: b_ok};
+  slots.push_back(slot);
+
+  ptp_spacing_offset = offset_value;
+  if (host_at != 0) begin
+    fork
+      ptp_spacing_drive(slots, what);
+      begin
+        clk_rst.before_edge(longint'(frame_end) + host_at);
+        apb.access(1'b0, host_addr, '0, 4'h0, result);
+        chk.check_eq({what, ": host setup edge"}, result.setup_edge, longint'(frame_end) + host_at);
+        host_check_read(result, {what, ": host read while the commits wait"});
+        chk.note($sformatf("%s: host read set up at F + %0d is on the path in clock F + %0d", what,
+                           host_at, result.done_edge - 1 - frame_end));
+      end
+    join
+  end else begin
+    ptp_spacing_drive(slots, what);
+  end
+
+  // Let a committed arm act and the offset steps land
+  clk_rst.before_edge(b_frame_end + PAIR_DG_DELAY + 4);
+  host_wait_known();
+  if (a_offset) begin
+    if (!b_ok) ptp_spacing_offset = offset_value;
+    chk.check_eq({what, ": model OFFSET holds the bytes of A and the kept bytes of B"}, hmodel.offset,
+                 ptp_spacing_offset);
+  end
+endtask
+
+// STALE for a step that landed while VALID was set, ARMED and VALID kept
+function automatic logic [4:0] ptp_spacing_kept(logic [4:0] prior, bit stepped);
+  logic [4:0] after;
+  after = prior;
+  if (stepped && prior[1]) after[2] = 1'b1;
+  return after;
+endfunction
+
+// PAIR_STATUS of the model two clocks on, settled no further than the o_irq
+// comparison has gone
+task automatic ptp_spacing_status(output logic [4:0] status);
+  clk_rst.clocks(2);
+  hmodel.settle(tb_if.cycle);
+  status = 5'(hmodel.ptp.status_word());
+endtask
+
+task automatic ptp_spacing_status_clear(string what);
+  logic [31:0] data;
+  host_read(REG_DG_STATUS, data, {what, ": DG_STATUS"});
+  chk.check_eq({what, ": DG_STATUS SPACING"}, data[1], 1'b1);
+  host_read_only(REG_DG_IGNORED, {what, ": DG_IGNORED"});
+  host_write(REG_DG_STATUS, 32'hFF, 4'hF, "clear DG_STATUS");
+  host_write(REG_DG_IGNORED, 32'h0, 4'hF, "clear DG_IGNORED");
+  host_write(REG_IRQ_STATUS, 32'(1) << IRQ_PAIR, 4'hF, "clear IRQ_PAIR");
+endtask
+
+task automatic ptp_arm_spacing();
+  longint unsigned   frame_end;
+  longint unsigned   b_frame_end;
+  longint unsigned   rise;
+  ptp_spacing_byte_t b_bytes[$];
+  logic       [31:0] data;
+  logic       [ 4:0] prior;
+  int unsigned       ignored;
+  int unsigned       cases;
+
+  ptp_start();
+
+  // Switch off the start-of-frame spacing check, which flags the stimulus.
+  // The build defines ODC_SPACING_ERRORS, which leaves out the other input
+  // checks and the commit checks that hold only with the spacing kept.
+`ifndef ODC_GATE_LEVEL
+  $assertoff(0, dut.u_port_latch.a_sof0_spacing);
+`endif
+  ptp_spacing_dropped = 0;
+  ptp_spacing_arm_bytes = 0;
+  ptp_spacing_arms_waiting = 0;
+  cases = 0;
+  host_write(REG_IRQ_ENABLE, 32'(1) << IRQ_PAIR, 4'hF, "IRQ_PAIR enabled");
+  host_write64(REG_PTP_LOAD_LO, 64'h0000_0200_0000_0000, "PTP load");
+  host_write(REG_PTP_TRIM, 32'h0002_0000, 4'hF, "PTP_TRIM");
+  ptp_sync_activate("SYNC0 for the SYNC0 arms");
+  ptp_arm(PAIR_NOW, "first host pair");
+  ptp_set_owner(1'b1);
+
+  chk.note("an arm byte of frame B staged while the commits of frame A wait");
+  for (int order = 0; order < 2; order++) begin
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int ok = 1; ok >= 0; ok--) begin
+        int b_end;
+        b_bytes.delete();
+        // Order 0: the arm byte first, then a read; order 1: a read that moves
+        // the commits, then the arm byte, then a byte of OFFSET
+        if (order == 0) begin
+          b_bytes.push_back(ptp_spacing_arm_byte(mode[0]));
+          b_bytes.push_back(ptp_spacing_read_byte(REG_OFFSET_LO + 12'h2));
+        end else begin
+          b_bytes.push_back(ptp_spacing_read_byte(REG_OFFSET_LO + 12'h1));
+          b_bytes.push_back(ptp_spacing_arm_byte(mode[0]));
+          b_bytes.push_back(ptp_spacing_write_byte(REG_OFFSET_LO, 8'h5A));
+          b_bytes.push_back(ptp_spacing_read_byte(REG_PAIR_STATUS));
+        end
+        // End B a few clocks after its bytes for a NOW arm, late for a SYNC0 arm
+        b_end = (mode == 0) ? 2 + b_bytes.size() + 1 : 62;
+        ptp_spacing_status(prior);
+        ptp_spacing_case($sformatf("A writes DELAY, OFFSET%s; B arms %s, order %0d, ends %s at F + %0d",
+                                   RING_EN ? " and RING" : "", mode ? "SYNC0" : "NOW", order,
+                                   ok ? "good" : "bad", b_end),
+                         1'b1, 1'b1, RING_EN, -1, b_bytes, b_end, ok[0], frame_end, b_frame_end);
+        cases++;
+        if (ptp_build() && ok) begin
+          if (mode == 0)
+            chk.check_eq("B's NOW pair taken in clock F_B + 8", hmodel.ptp.capture_clock,
+                         b_frame_end + 8);
+          ptp_expect_status(mode == 0 ? 5'b00010 : 5'b01001, "after the arm of B");
+        end else begin
+          ptp_expect_status(ptp_spacing_kept(prior, 1'b1), "B's arm discarded");
+        end
+        ptp_read_pair("pair after B");
+        ptp_irq_pair_bit("IRQ_PAIR after B");
+        if (ptp_build() && ok && mode == 1) begin
+          ptp_rise_after(b_frame_end + 8, rise);
+          ptp_expect_status(5'b11010, "B's SYNC0 arm taken at the next rise");
+          ptp_read_pair("SYNC0 pair of B");
+          ptp_check_sync0_pair("SYNC0 pair of B");
+          chk.check_eq("pair of B taken at the first rise after F_B + 8", hmodel.ptp.capture_clock,
+                       rise);
+        end
+        host_read_only(REG_OFFSET_LO, "OFFSET_LO of frame A");
+        host_read_only(REG_OFFSET_HI, "OFFSET_HI of frame A");
+        host_read_only(REG_DELAY, "DELAY of frame A");
+        host_read_time("system time after both frames");
+        ptp_spacing_status_clear("B arms while commits wait");
+      end
+    end
+  end
+
+  if (RING_EN) begin
+    chk.note("frame A writes DELAY and RING only, so no step lands");
+    b_bytes.delete();
+    b_bytes.push_back(ptp_spacing_read_byte(REG_PAIR_STATUS));
+    b_bytes.push_back(ptp_spacing_arm_byte(PAIR_NOW));
+    b_bytes.push_back(ptp_spacing_read_byte(REG_DELAY));
+    ptp_spacing_case("A writes DELAY and RING; B reads, arms NOW, reads", 1'b1, 1'b0, 1'b1, -1,
+                     b_bytes, 40, 1'b1, frame_end, b_frame_end);
+    cases++;
+    if (ptp_build()) ptp_expect_status(5'b00010, "NOW pair of B");
+    ptp_read_pair("pair after B");
+    host_read_only(REG_DELAY, "DELAY of frame A");
+    ptp_spacing_status_clear("DELAY and RING");
+  end
+
+  chk.note("frame A arms NOW and B's read moves its OFFSET commit to the latest clock");
+  for (int variant = 0; variant < 3; variant++) begin
+    longint unsigned step_clock;
+    b_bytes.delete();
+    b_bytes.push_back(ptp_spacing_read_byte(REG_PAIR_STATUS + 12'h1));
+    b_bytes.push_back(ptp_spacing_read_byte(REG_OFFSET_LO + 12'h4));
+    if (variant == 1) b_bytes.push_back(ptp_spacing_arm_byte(PAIR_SYNC0));
+    if (variant == 2) b_bytes.push_back(ptp_spacing_arm_byte(PAIR_NOW));
+    ptp_spacing_case($sformatf("A arms NOW with DELAY, OFFSET%s; B reads twice%s, ends %s",
+                               RING_EN ? " and RING" : "",
+                               variant == 0 ? "" : variant == 1 ? " and arms SYNC0" : " and arms NOW",
+                               variant == 0 ? "bad" : "good at F + 5"),
+                     1'b1, 1'b1, RING_EN, PAIR_NOW, b_bytes, variant == 0 ? 30 : 5, variant != 0,
+                     frame_end, b_frame_end, 2);
+    cases++;
+    step_clock = 0;
+    foreach (hmodel.time_base.strobe_edges[i])
+      if (hmodel.time_base.strobe_edges[i] > frame_end) step_clock = hmodel.time_base.strobe_edges[i];
+    chk.check_eq("the offset step of A lands in clock F + 8", step_clock, frame_end + 8);
+    if (ptp_build()) begin
+      if (variant == 0) begin
+        chk.check_eq("A's pair taken in clock F + 8", hmodel.ptp.capture_clock, frame_end + 8);
+        ptp_expect_status(5'b00010, "A's pair holds its own step, not STALE");
+      end else if (variant == 1) begin
+        ptp_expect_status(5'b01001, "B's SYNC0 arm after A's NOW pair");
+      end else begin
+        chk.check_eq("B's pair taken in clock F + 13", hmodel.ptp.capture_clock, frame_end + 13);
+        ptp_expect_status(5'b00010, "B's NOW pair after A's");
+      end
+    end
+    ptp_read_pair("pair after A and B");
+    ptp_irq_pair_bit("IRQ_PAIR after A and B");
+    if (ptp_build() && variant == 1) begin
+      ptp_rise_after(frame_end + 13, rise);
+      ptp_read_pair("SYNC0 pair of B");
+      ptp_check_sync0_pair("SYNC0 pair of B");
+    end
+    host_read_only(REG_OFFSET_LO, "OFFSET_LO of frame A");
+    host_read_time("system time after both frames");
+    ptp_spacing_status_clear("A arms");
+  end
+
+  chk.note("the host owns the pair: B's arm byte is counted while the commits wait");
+  ptp_set_owner(1'b0);
+  for (int mode = 0; mode < 2; mode++) begin
+    ptp_arm(PAIR_NOW, "host pair");
+    b_bytes.delete();
+    b_bytes.push_back(ptp_spacing_arm_byte(mode[0]));
+    b_bytes.push_back(ptp_spacing_read_byte(REG_OFFSET_LO));
+    ptp_spacing_status(prior);
+    ptp_spacing_case($sformatf("host owner; B arms %s", mode ? "SYNC0" : "NOW"), 1'b1, 1'b1,
+                     RING_EN, -1, b_bytes, 50, 1'b1, frame_end, b_frame_end);
+    cases++;
+    host_read(REG_DG_IGNORED, data, "DG_IGNORED");
+    chk.check_eq("DG_IGNORED counts the arm byte", data, 32'h1);
+    ptp_expect_status(ptp_spacing_kept(prior, 1'b1), "no arm from B");
+    ptp_read_pair("host pair kept");
+    ptp_spacing_status_clear("host owner");
+  end
+
+  // Count the arm bytes that a build without PTP_EN ignores
+  ignored = ptp_build() ? 0 : ptp_spacing_arm_bytes;
+  chk.note($sformatf(
+           "%0d cases, %0d arm bytes (%0d of B while commits wait), %0d accesses and bytes dropped, %0d ignored without PTP_EN",
+           cases, ptp_spacing_arm_bytes, ptp_spacing_arms_waiting, ptp_spacing_dropped, ignored));
+  chk.check(ptp_spacing_arms_waiting >= 8, "arm bytes of B came while commits of A waited");
+  chk.check(ptp_spacing_dropped != 0, "a byte of frame B was dropped behind waiting commits");
+  ptp_sync_stop("end");
+  ptp_finish();
 endtask
