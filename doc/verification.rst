@@ -245,6 +245,18 @@ rise after it. The LATCH model captures P(k) for an input in the PTP domain
 and writes DOMAIN and STEPPED by the slot's own domain. The datagram model
 stages byte 0x444 or counts it as ignored by ``PAIR_DG``.
 
+The host model also follows a broken byte-interface spacing as far as the PTP
+tests drive one. It sets SPACING for a byte or a good frame end less than 42
+clocks after the start of frame and for a start of frame less than 42 clocks
+after a frame end. A start of frame that opens while commits of the previous
+good end still wait keeps them. The first group read or ``RX_ARM`` write of
+the new frame sampled before the last of them competes moves each commit of
+its own clock or later one clock on, and the model drops a later such access
+(a read returns 0 and keeps the snapshot) and every ``DELAY``, ``OFFSET`` or
+``RING`` byte sampled before the last commit competes. Byte 0x444 is staged
+all the same. A start of frame during the previous frame job stops the model
+with an error.
+
 The ``ptp_*`` entries of ``dv/tests.list`` check every read against the model
 in the clock of its path access:
 
@@ -286,6 +298,15 @@ in the clock of its path access:
    * - ``ptp_build``, ``ptp_reset``
      - The PTP block with and without ``PTP_EN``, and reset with a datagram
        arm on its way and a staged low word
+   * - ``ptp_arm_spacing``
+     - A frame B that opens one clock after the good end of a frame A that
+       wrote ``DELAY``, ``OFFSET`` and, where built, ``RING``: B's ``NOW`` and
+       ``SYNC0`` arm bytes staged while A's commits wait, before and after a
+       read that moves them, with good and bad ends of B. A's own ``NOW`` arm
+       with its offset step moved to clock F + 8 by B's read, followed by an
+       arm of B. A dropped read and a dropped ``OFFSET`` byte of B, a host
+       read held off by the moved commits, and B's arm byte counted when the
+       host owns the pair
 
 Each of fifteen one-line changes of the model, made on a copy, failed its
 test against the RTL (``dv/tb/failures_ptp.md`` lists them). Two cases of the
@@ -294,9 +315,18 @@ clock (every request comes from the register path, one per clock, and lands
 three clocks later), and PTP requests in consecutive clocks over APB, so
 ``ptp_load_step`` puts the strobes in neighbouring clocks and requests back to
 back. A host arm cannot act in the clock before the strobe of its own host
-request, so ``ptp_pair_steps`` takes those pairs with datagram arms. The host
-model drives no broken byte-interface spacing, so an arm byte staged while
-commits of the previous frame end wait is not run.
+request, so ``ptp_pair_steps`` takes those pairs with datagram arms.
+
+``ptp_arm_spacing`` runs on the default, minimal and ``no_ptp`` builds. Its
+entries define ``ODC_SPACING_ERRORS``, and the test switches
+``a_sof0_spacing`` off. Without ``PTP_EN`` every arm byte counts in
+``DG_IGNORED``, and the commits, dropped accesses and reads are checked as on
+the default build. Four one-line changes of the host model made on a copy each
+failed the default entry: an arm byte dropped behind waiting commits like an
+``OFFSET`` byte (295 failed checks, among them the pairs of B), commits that
+the first access of the new frame does not move (15), a later access that is
+not dropped (14), and an ``OFFSET`` byte of the new frame staged behind
+waiting commits (9). The first three also failed the minimal entry.
 
 Three-node line
 ---------------

@@ -298,10 +298,11 @@ is the specification's.
   with. A clear in between leaves a bit set in the RTL and clear in the model. `ring_random` failed on this
   with seed 3 on the `no_ring` build and now waits for the status registers to settle before it clears them
   (`ring_random_noring_s3`). The other tests that clear these registers were not checked for the same race.
-- No test drives a broken byte-interface spacing into the PTP domain, so a pair arm byte of a new frame
-  staged while commits of the previous frame end still wait (which the specification allows, because the arm
-  makes no register-path access) is not run at the top level. The datagram engine unit testbench stages arms
-  at good and bad frame ends, aborts and the frame-end clock only.
+- A pair arm byte of a new frame staged while commits of the previous frame end still wait is run at the top
+  level only by `ptp_arm_spacing` (default, minimal and `no_ptp` builds, seed 1), which passes. Its frames
+  open one clock after the previous good end and carry no reference write, and the host model sets SPACING
+  only for an early byte, an early good frame end and an early start of frame. It does not model a start of
+  frame during the previous frame job or the SPACING drops of a time difference, so no PTP test drives them.
 - In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
   change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
   STEPPED clear. The top-level tests (`ptp_latch_*`) cover a step between an edge and its conversion.

@@ -37,9 +37,9 @@ time, and the test that covers the line was run against the PTP RTL. Each change
 
 ## Open points
 
-- The tests keep the byte interface's spacing, because the host model does not model a broken spacing. The arm
-  byte of a new frame while commits of the previous frame end still wait (subsection One owner) is
-  therefore not driven.
+- Only `ptp_arm_spacing` breaks the byte interface's spacing. It drives the arm byte of a new frame while
+  commits of the previous frame end still wait (subsection One owner), and the RTL agreed with the model on
+  every case of it.
 - A host arm cannot take the pair in the clock before a strobe that its own host request raises, because an
   APB write is on the path three clocks after the previous one. `ptp_pair_steps` takes those pairs with
   datagram arms acting at F + 8.
