@@ -1744,6 +1744,10 @@ task automatic ptp_sync0_steps();
       end
     end
   end
+  ptp_sync_stop("end");
+  ptp_finish();
+endtask
+
 // Pair arms under a broken byte-interface spacing: frame A stages commits and
 // ends good at edge F, and frame B opens at F + 1 while they still wait
 typedef struct {
