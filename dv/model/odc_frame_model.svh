@@ -275,6 +275,7 @@ class odc_frame_model;
   logic            [          7:0] ref_mask;
   bit                              snap_valid;
   bit                              snap_known;
+  logic            [         63:0] snap_open;
   logic            [         11:3] snap_group;
   logic            [         63:0] snap_data;
 
@@ -333,6 +334,35 @@ class odc_frame_model;
   logic                            irq_tdiff;
   logic                            irq_dg_err;
   logic                            irq_speed;
+
+  // Sticky bits are set in the model when their event is known, which can be
+  // before the clock in which the block sets them. For each bit the model
+  // keeps the earliest and the latest clock at whose end its last set can
+  // land, so that a host clear in between is decided by the clock. A clear
+  // inside a window leaves the bit either set or clear, and the next settled
+  // host read of the register decides it.
+  localparam logic [31:0] RX_STICKY = 32'h0FE0_001F;
+  longint unsigned                 rx_set_from       [        32];
+  longint unsigned                 rx_set_until      [        32];
+  longint unsigned                 dg_set_from       [        11];
+  longint unsigned                 dg_set_until      [        11];
+  longint unsigned                 irq_set_from      [   NUM_IRQ];
+  longint unsigned                 irq_set_until     [   NUM_IRQ];
+  logic            [         31:0] rx_either;
+  logic            [ NUM_IRQ-1:0] irq_either;
+  longint unsigned                 conv_edge         [MAX_PORTS];
+  longint unsigned                 meas_conv_until;
+
+  // Last clocks in which an event that leaves DG_STATUS or the frame-side
+  // interrupt bits open can still set a bit
+  longint unsigned                 dg_open_until;
+  longint unsigned                 irq_open_until;
+
+  // Host clears that left a bit set because its set lands later, clears that
+  // left a bit to a later read, and bits that such a read decided
+  int unsigned                     clears_kept;
+  int unsigned                     clears_open;
+  int unsigned                     clears_decided;
 
   // Events seen
   int unsigned                     ring_commits;
@@ -474,6 +504,27 @@ class odc_frame_model;
     irq_rx_done = 1'b0;
     irq_tdiff = 1'b0;
     irq_dg_err = 1'b0;
+    foreach (rx_set_from[i]) begin
+      rx_set_from[i] = 0;
+      rx_set_until[i] = 0;
+    end
+    foreach (dg_set_from[i]) begin
+      dg_set_from[i] = 0;
+      dg_set_until[i] = 0;
+    end
+    foreach (irq_set_from[i]) begin
+      irq_set_from[i] = 0;
+      irq_set_until[i] = 0;
+    end
+    foreach (conv_edge[k]) conv_edge[k] = 0;
+    rx_either = '0;
+    irq_either = '0;
+    meas_conv_until = 0;
+    dg_open_until = 0;
+    irq_open_until = 0;
+    clears_kept = 0;
+    clears_open = 0;
+    clears_decided = 0;
     ring_commits = 0;
     diffs_applied = 0;
     measurements_done = 0;
@@ -481,14 +532,102 @@ class odc_frame_model;
 
   // Set a DG_STATUS bit, which also raises the error interrupt. A bit set in
   // a known clock shows in the next one, and its interrupt event follows one
-  // clock after the bit; otherwise both are open for a job margin.
-  function void dg_error(int bit_index, longint unsigned at_edge, bit exact = 1'b0);
+  // clock after the bit; otherwise both are open for a job margin. The bit is
+  // set at the end of clock at_edge + delay, and IRQ_DG_ERR one clock later.
+  function void dg_error(int bit_index, longint unsigned at_edge, bit exact = 1'b0,
+                         int delay = 0);
     dg_status[bit_index] = 1'b1;
     irq_dg_err = 1'b1;
     if (bit_index == 6) fork_in_range = 1'b0;
     fork_in_irq = 1'b0;
+    dg_set(bit_index, at_edge + delay, at_edge + delay);
+    irq_set(IRQ_DG_ERR, at_edge + delay + 1, at_edge + delay + 1);
     unsettle(REG_DG_STATUS, at_edge + (exact ? 1 : JOB_MARGIN));
     unsettle(REG_IRQ_STATUS, at_edge + (exact ? 2 : JOB_MARGIN));
+  endfunction
+
+  // Sticky bits
+
+  // Note a set of a sticky bit at the end of some clock in [first, last]; once
+  // it lands the bit is set, whatever an earlier clear left
+  function void rx_set(int index, longint unsigned first, longint unsigned last);
+    if (first > rx_set_from[index]) rx_set_from[index] = first;
+    if (last > rx_set_until[index]) rx_set_until[index] = last;
+    rx_either[index] = 1'b0;
+  endfunction
+
+  function void dg_set(int index, longint unsigned first, longint unsigned last);
+    if (first > dg_set_from[index]) dg_set_from[index] = first;
+    if (last > dg_set_until[index]) dg_set_until[index] = last;
+  endfunction
+
+  function void irq_set(int index, longint unsigned first, longint unsigned last);
+    if (first > irq_set_from[index]) irq_set_from[index] = first;
+    if (last > irq_set_until[index]) irq_set_until[index] = last;
+    irq_either[index] = 1'b0;
+  endfunction
+
+  // Outcome of a host clear on the path in clock c for a bit whose last set
+  // lands in [first, last]: 0 clear, 1 set (an event in the clock of the
+  // clear wins), 2 either
+  static function int clear_outcome(longint unsigned first, longint unsigned last,
+                                    longint unsigned c);
+    if (last == 0 || last < c) return 0;
+    if (first >= c) return 1;
+    return 2;
+  endfunction
+
+  // W1C bits of RX_STATUS as one word, and a write of them under a mask
+  function logic [31:0] rx_sticky();
+    logic [31:0] value;
+    value = '0;
+    value[0] = rx_done;
+    value[1] = rx_invalid;
+    value[2] = rx_overrun;
+    value[3] = rx_arm_lost;
+    value[4] = rx_code_range;
+    value[23:21] = rx_tag_mismatch;
+    value[27:24] = rx_speed_changed;
+    return value;
+  endfunction
+
+  function void rx_sticky_put(logic [31:0] value, logic [31:0] mask);
+    if (mask[0]) rx_done = value[0];
+    if (mask[1]) rx_invalid = value[1];
+    if (mask[2]) rx_overrun = value[2];
+    if (mask[3]) rx_arm_lost = value[3];
+    if (mask[4]) rx_code_range = value[4];
+    for (int k = 1; k < MAX_PORTS; k++) if (mask[20+k]) rx_tag_mismatch[k] = value[20+k];
+    for (int p = 0; p < MAX_PORTS; p++) if (mask[24+p]) rx_speed_changed[p] = value[24+p];
+  endfunction
+
+  // Frame-side interrupt bits under a mask
+  function void irq_put(logic [31:0] value, logic [31:0] mask);
+    if (mask[IRQ_RX_DONE]) irq_rx_done = value[IRQ_RX_DONE];
+    if (mask[IRQ_TIME_DIFF]) irq_tdiff = value[IRQ_TIME_DIFF];
+    if (mask[IRQ_DG_ERR]) irq_dg_err = value[IRQ_DG_ERR];
+    if (mask[IRQ_SPEED]) irq_speed = value[IRQ_SPEED];
+  endfunction
+
+  // A settled host read of RX_STATUS decides the bits that a clear left open
+  function void rx_decide(logic [11:0] addr, longint unsigned at_edge, logic [31:0] seen);
+    if (addr[11:2] != REG_RX_STATUS[11:2] || rx_either == '0) return;
+    if (at_edge < settle[addr[11:3]] || rx_invalid_open) return;
+    rx_sticky_put(seen, rx_either);
+    clears_decided += $countones(rx_either);
+    rx_either = '0;
+  endfunction
+
+  // Leave DG_STATUS or the frame-side interrupt bits open for an event that
+  // may set a bit up to clock last
+  function void open_dg_status(longint unsigned last);
+    dg_status_open = 1'b1;
+    if (last > dg_open_until) dg_open_until = last;
+  endfunction
+
+  function void open_irq(longint unsigned last);
+    irq_open = 1'b1;
+    if (last > irq_open_until) irq_open_until = last;
   endfunction
 
   // Deliver a waiting difference once its delivery clock has passed. A step
@@ -511,6 +650,7 @@ class odc_frame_model;
     time_diff_open = 1'b0;
     if (!fits32(diff_value)) dg_error(6, diff_deliver, 1'b1);
     irq_tdiff = 1'b1;
+    irq_set(IRQ_TIME_DIFF, diff_deliver, diff_deliver);
     unsettle(REG_TIME_DIFF, diff_deliver + 1);
     unsettle(REG_IRQ_STATUS, diff_deliver + 1);
     diffs_applied++;
@@ -521,9 +661,22 @@ class odc_frame_model;
     if (forked && fork_range_split()) begin
       fork_in_range = !range_before;
       fork_in_irq = !irq_before;
+      if (fork_in_range) dg_set(6, diff_deliver, diff_deliver);
+      if (fork_in_irq) irq_set(IRQ_DG_ERR, diff_deliver + 1, diff_deliver + 1);
       unsettle(REG_DG_STATUS, diff_deliver + 1);
       unsettle(REG_IRQ_STATUS, diff_deliver + 2);
     end
+  endfunction
+
+  // Frame-side bits of IRQ_STATUS that the frame model itself keeps
+  function logic [31:0] irq_bits_now();
+    logic [31:0] value;
+    value = '0;
+    value[IRQ_RX_DONE] = irq_rx_done;
+    value[IRQ_TIME_DIFF] = irq_tdiff;
+    value[IRQ_DG_ERR] = irq_dg_err;
+    value[IRQ_SPEED] = irq_speed;
+    return value;
   endfunction
 
   // Frame-side bits of IRQ_STATUS, the others zero; IRQ_LINK is taken in
@@ -615,8 +768,8 @@ class odc_frame_model;
         if (fork_in_diff && fork_diff[i] != diff_value) time_diff_open = 1'b1;
         if (fork_in_time_diff && saturate32(fork_diff[i]) != time_diff) time_diff_open = 1'b1;
       end
-      if (fork_in_range) dg_status_open = 1'b1;
-      if (fork_in_irq) irq_open = 1'b1;
+      if (fork_in_range) open_dg_status(diff_deliver);
+      if (fork_in_irq) open_irq(diff_deliver + 1);
       if (snap_forked) snap_known = 1'b0;
     end else if (fork_live[0]) begin
       fork_old++;
@@ -676,6 +829,7 @@ class odc_frame_model;
     logic [63:0] wide[FORK_MAX];
     logic [31:0] value;
     int keep;
+    rx_decide(addr, at_edge, seen);
     value = reg_value(addr, at_edge, known);
     if (!fork_open()) return value;
     keep = fork_pick;
@@ -696,7 +850,16 @@ class odc_frame_model;
     logic [63:0] wide[FORK_MAX];
     logic [31:0] value;
     int keep;
+
+    // A settled read decides the bits that a clear left open
+    value = irq_bits(known, at_edge);
+    if (known && at_edge >= settle[REG_IRQ_STATUS[11:3]] && (32'(irq_either) & mask) != '0) begin
+      irq_put(seen, 32'(irq_either) & mask);
+      clears_decided += $countones(32'(irq_either) & mask);
+      irq_either &= ~NUM_IRQ'(mask);
+    end
     value = irq_bits(known, at_edge) & mask;
+    if ((32'(irq_either) & mask) != '0) known = 1'b0;
     if (!fork_open() || !known) return value;
     keep = fork_pick;
     foreach (wide[i]) wide[i] = '0;
@@ -720,6 +883,7 @@ class odc_frame_model;
     ref_mask = '0;
     snap_valid = 1'b0;
     snap_known = 1'b0;
+    snap_open = '0;
     snap_group = '0;
     snap_data = '0;
     snap_forked = 1'b0;
@@ -991,6 +1155,7 @@ class odc_frame_model;
     value_edge = at_edge;
     group = group_value(addr, known);
     if (at_edge < settle[addr[11:3]]) known = 1'b0;
+    if (addr[11:2] == REG_RX_STATUS[11:2] && rx_either != '0) known = 1'b0;
     return addr[2] ? group[63:32] : group[31:0];
   endfunction
 
@@ -1003,12 +1168,15 @@ class odc_frame_model;
     if (!gbe_en) return;
     if (gbe && int'(code) > GBE_CODE_MAX) begin
       rx_code_range = 1'b1;
+      rx_set(4, at_edge + 1, at_edge + 1);
       code_range_events++;
       unsettle(REG_RX_STATUS, at_edge + 2);
     end
     if (port_speed_known[port] && port_speed[port] != gbe) begin
       rx_speed_changed[port] = 1'b1;
       irq_speed = 1'b1;
+      rx_set(24 + port, at_edge + 1, at_edge + 1);
+      irq_set(IRQ_SPEED, at_edge + 1, at_edge + 1);
       speed_event_edges.push_back(at_edge + 1);
       unsettle(REG_RX_STATUS, at_edge + 2);
       unsettle(REG_IRQ_STATUS, at_edge + 2);
@@ -1069,6 +1237,7 @@ class odc_frame_model;
     if (frame_seen && at_edge < frame_sof_edge + FRAME_JOB_MIN) begin
       dg_error(1, at_edge);
       rx_overrun = 1'b1;
+      rx_set(2, at_edge, at_edge + JOB_MARGIN);
       unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
       if (frame_open) dg_error(3, at_edge);
       frame_open = 1'b1;
@@ -1081,8 +1250,11 @@ class odc_frame_model;
       $error("frame model: start of frame %0d clocks after the previous one is not decided",
              at_edge - frame_sof_edge);
 
-    // Close the running measurement with the ports that never came back
-    if (meas_armed && meas_frame == frame_count) complete(at_edge);
+    // Close the running measurement with the ports that never came back, in
+    // the clock after this start of frame or after a conversion still running
+    if (meas_armed && meas_frame == frame_count)
+      complete(at_edge, at_edge + 1,
+               (meas_conv_until > at_edge + 1) ? meas_conv_until : at_edge + 1);
 
     // Abort the open frame
     if (frame_open) dg_error(3, at_edge);
@@ -1173,6 +1345,12 @@ class odc_frame_model;
     rx_speed = '0;
     rx_rev = '0;
     rx_invalid_open = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      rx_set_from[i] = 0;
+      rx_set_until[i] = 0;
+      rx_either[i] = 1'b0;
+    end
+    meas_conv_until = 0;
     ring.arm(at_edge);
     rx0 = frame_local[71:8];
     rx_frac[0] = frame_local[7:0];
@@ -1187,7 +1365,17 @@ class odc_frame_model;
     for (int k = 1; k < MAX_PORTS; k++) begin
       if (meas_need[k] && hold_valid[k]) convert_port(at_edge, k);
     end
-    if (meas_need == '0) complete(at_edge);
+
+    // With port 0 alone, RX0 is written two clocks after an arm that finds it
+    // converted, or after the frame job
+    if (meas_need == '0) begin
+      if (at_edge >= frame_sof_edge + SEQ_BUDGET + 2) complete(at_edge, at_edge + 2, at_edge + 2);
+      else
+        complete(at_edge, at_edge + 2 < frame_sof_edge + FRAME_JOB_MIN ?
+                 at_edge + 2 : frame_sof_edge + FRAME_JOB_MIN,
+                 at_edge + 2 > frame_sof_edge + JOB_MARGIN ?
+                 at_edge + 2 : frame_sof_edge + JOB_MARGIN);
+    end
   endfunction
 
   // Convert a held capture of the running measurement
@@ -1213,12 +1401,15 @@ class odc_frame_model;
                              meas_sof_edge + SEQ_BUDGET) + SLOT_GRANT_LAST;
 
     // A forwarding tag of other speeds keeps LOOPk and flags the port
+    conv_edge[port] = at_edge;
     if (loop_diff_en && tag != {hold_gbe[port], frame_gbe}) begin
       rx_tag_mismatch[port] = 1'b1;
+      rx_set(20 + port, at_edge + PORT_CONV_MIN, at_edge + JOB_MARGIN);
     end else if (loop_diff_en) begin
       loopk[port] = saturate32(r.loop);
       rx_loop_range[port] = r.loop_flag;
     end
+    if (at_edge + JOB_MARGIN > meas_conv_until) meas_conv_until = at_edge + JOB_MARGIN;
     meas_need[port] = 1'b0;
     if (at_edge > meas_last_conv) meas_last_conv = at_edge;
     if (at_edge + PORT_CONV_MIN > conv_busy_until) conv_busy_until = at_edge + PORT_CONV_MIN;
@@ -1229,7 +1420,7 @@ class odc_frame_model;
     unsettle(loop_addr, at_edge + JOB_MARGIN);
     unsettle(REG_RX_FRAC, at_edge + JOB_MARGIN);
     unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
-    if (meas_need == '0) complete(at_edge);
+    if (meas_need == '0) complete(at_edge, at_edge + PORT_CONV_MIN, at_edge + JOB_MARGIN);
   endfunction
 
   // Form the loop difference of the last conversion of a port again with the
@@ -1245,14 +1436,16 @@ class odc_frame_model;
     rx_tag_mismatch[port] = conv_tag_before[port];
     if (tag != {hold_gbe[port], frame_gbe}) begin
       rx_tag_mismatch[port] = 1'b1;
+      rx_set(20 + port, conv_edge[port] + PORT_CONV_MIN, conv_edge[port] + JOB_MARGIN);
     end else begin
       loopk[port] = saturate32(r.loop);
       rx_loop_range[port] = r.loop_flag;
     end
   endfunction
 
-  // Finish the running measurement
-  function void complete(longint unsigned at_edge);
+  // Finish the running measurement; DONE, INVALID and the IRQ_RX_DONE event
+  // land in some clock of [first, last]
+  function void complete(longint unsigned at_edge, longint unsigned first, longint unsigned last);
     int stepped;
     stepped = step_within(meas_step_from, meas_last_conv + JOB_MARGIN);
     if (stepped == 1 && step_within(meas_step_from, meas_last_conv) == 0) stepped = 2;
@@ -1261,7 +1454,10 @@ class odc_frame_model;
     rx_done = 1'b1;
     rx_invalid = (stepped == 1);
     rx_invalid_open = (stepped == 2);
+    rx_set(0, first, last);
+    if (stepped != 0) rx_set(1, first, last);
     irq_rx_done = 1'b1;
+    irq_set(IRQ_RX_DONE, first, last);
     unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);
     measurements_done++;
     unsettle(REG_RX_STATUS, at_edge + JOB_MARGIN);
@@ -1291,11 +1487,11 @@ class odc_frame_model;
     if (rd) begin
       if (addr >= REG_SYSTIME_LO && addr < REG_SYSTIME_LO + 8) begin
         if (!frame_comp_valid || at_edge + 3 < dg_sof_edge + COMP_MIN) begin
-          dg_error(0, at_edge);
+          dg_error(0, at_edge, 1'b0, 3);
         end else if (at_edge + 3 < dg_sof_edge + SEQ_BUDGET + 2) begin
           predicted = 1'b0;
-          dg_status_open = 1'b1;
-          irq_open = 1'b1;
+          open_dg_status(at_edge + 3);
+          open_irq(at_edge + 4);
         end else begin
           rdata = time_byte(frame_comp, int'(addr[2:0]));
           if (fork_open() && fork_frame == frame_count) begin
@@ -1313,6 +1509,9 @@ class odc_frame_model;
           snap_edge  = at_edge + 2;
           snap_data  = group_value(addr, snap_known);
           if (at_edge + 2 < settle[addr[11:3]]) snap_known = 1'b0;
+
+          // Leave the RX_STATUS bits that a clear left open unpredicted
+          snap_open = (addr[11:3] == REG_RX_STATUS[11:3]) ? {rx_either, 32'h0} : 64'h0;
 
           // Leave the port-latch groups open while an earlier arm is still
           // on its way, because the group is read after that arm lands
@@ -1339,7 +1538,7 @@ class odc_frame_model;
           end
         end
         rdata = snap_data[8*addr[2:0]+:8];
-        predicted = snap_known;
+        predicted = snap_known && snap_open[8*addr[2:0]+:8] == '0;
         last_read_edge = snap_edge;
         if (snap_forked && snap_known) begin
           fork_read_id[at_edge] = forks;
@@ -1388,6 +1587,7 @@ class odc_frame_model;
     if (frame_armed) return;
     if (at_edge < conv_busy_until) begin
       rx_arm_lost = 1'b1;
+      rx_set(3, at_edge, at_edge);
       unsettle(REG_RX_STATUS, at_edge + PATH_MARGIN);
       return;
     end
@@ -1474,8 +1674,8 @@ class odc_frame_model;
         dg_error(0, at_edge);
       end else if (at_edge + 1 < dg_sof_edge + SEQ_BUDGET + 2) begin
         time_diff_open = 1'b1;
-        dg_status_open = 1'b1;
-        irq_open = 1'b1;
+        open_dg_status(at_edge + TDIFF_DELIVERY);
+        open_irq(at_edge + TDIFF_DELIVERY + 1);
       end else if (diff_pending) begin
         dg_error(1, at_edge);
       end else if (!speed_drop && !circ_drop && !old_drop) begin
@@ -1586,10 +1786,25 @@ class odc_frame_model;
     unsettle(REG_RFWD3, at_edge + 1);
   endfunction
 
+  // Host clears on the register path in clock at_edge. A bit whose set lands
+  // in that clock or later stays set.
   function void host_clear_dg_status(longint unsigned at_edge, logic [10:0] mask);
-    dg_status &= ~mask;
-    if (mask[6]) fork_in_range = 1'b0;
-    if (mask[5] && mask[6]) dg_status_open = 1'b0;
+    resolve(at_edge);
+    for (int i = 0; i < 11; i++) begin
+      if (!mask[i]) continue;
+      case (clear_outcome(dg_set_from[i], dg_set_until[i], at_edge))
+        0: begin
+          dg_status[i] = 1'b0;
+          if (i == 6) fork_in_range = 1'b0;
+        end
+        1: if (dg_status[i]) clears_kept++;
+        default: begin
+          clears_open++;
+          open_dg_status(dg_set_until[i]);
+        end
+      endcase
+    end
+    if (mask[5] && mask[6] && at_edge > dg_open_until) dg_status_open = 1'b0;
     unsettle(REG_DG_STATUS, at_edge + 1);
   endfunction
 
@@ -1599,26 +1814,53 @@ class odc_frame_model;
   endfunction
 
   function void host_clear_irq(longint unsigned at_edge, logic [31:0] mask);
-    if (mask[IRQ_RX_DONE]) irq_rx_done = 1'b0;
-    if (mask[IRQ_TIME_DIFF]) irq_tdiff = 1'b0;
-    if (mask[IRQ_DG_ERR]) begin
-      irq_dg_err = 1'b0;
-      fork_in_irq = 1'b0;
+    logic [31:0] bits;
+    int index[4];
+    resolve(at_edge);
+    index = '{IRQ_RX_DONE, IRQ_TIME_DIFF, IRQ_DG_ERR, IRQ_SPEED};
+    bits = irq_bits_now();
+    foreach (index[n]) begin
+      int i;
+      i = index[n];
+      if (!mask[i]) continue;
+      case (clear_outcome(irq_set_from[i], irq_set_until[i], at_edge))
+        0: begin
+          irq_put('0, 32'(1) << i);
+          irq_either[i] = 1'b0;
+          if (i == IRQ_DG_ERR) fork_in_irq = 1'b0;
+        end
+        1: if (bits[i]) clears_kept++;
+        default: begin
+          if (!irq_either[i]) clears_open++;
+          irq_either[i] = 1'b1;
+        end
+      endcase
     end
-    if (mask[IRQ_SPEED]) irq_speed = 1'b0;
     if (mask[IRQ_LINK]) ring.clear_irq_link(at_edge);
-    if (mask[IRQ_TIME_DIFF] && mask[IRQ_DG_ERR]) irq_open = 1'b0;
+    if (mask[IRQ_TIME_DIFF] && mask[IRQ_DG_ERR] && at_edge > irq_open_until) irq_open = 1'b0;
     unsettle(REG_IRQ_STATUS, at_edge + 1);
   endfunction
 
   function void host_clear_rx_status(longint unsigned at_edge, logic [31:0] mask);
-    if (mask[0]) rx_done = 1'b0;
-    if (mask[1]) rx_invalid = 1'b0;
-    if (mask[2]) rx_overrun = 1'b0;
-    if (mask[3]) rx_arm_lost = 1'b0;
-    if (mask[4]) rx_code_range = 1'b0;
-    rx_tag_mismatch &= ~mask[23:21];
-    rx_speed_changed &= ~mask[27:24];
+    logic [31:0] bits;
+    logic [31:0] cleared;
+    bits = rx_sticky();
+    cleared = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (!mask[i] || !RX_STICKY[i]) continue;
+      case (clear_outcome(rx_set_from[i], rx_set_until[i], at_edge))
+        0: begin
+          cleared[i] = 1'b1;
+          rx_either[i] = 1'b0;
+        end
+        1: if (bits[i]) clears_kept++;
+        default: begin
+          if (!rx_either[i]) clears_open++;
+          rx_either[i] = 1'b1;
+        end
+      endcase
+    end
+    rx_sticky_put('0, cleared);
     unsettle(REG_RX_STATUS, at_edge + 1);
   endfunction
 endclass

@@ -165,6 +165,11 @@ class odc_host_model;
     logic [NUM_IRQ-1:0] set_bits;
   } irq_event_t;
 
+  typedef struct {
+    longint unsigned edge_number;
+    logic [7:0]      set_bits;
+  } dg_event_t;
+
   typedef enum {
     DG_DELAY,
     DG_OFFSET,
@@ -179,8 +184,6 @@ class odc_host_model;
     logic [7:0]      strb;
     longint unsigned frame_sof;
   } dg_write_t;
-
-  localparam int unsigned DG_STATUS_WINDOW = 8;
 
   // Clocks from a port-0 start of frame to the clock after the last frame-job
   // result, with the sequencer idle so the job is granted in its request clock
@@ -211,6 +214,12 @@ class odc_host_model;
   longint unsigned        irq_unknown_until;
   irq_event_t             irq_events                   [  $];
 
+  // Interrupt bits that a host clear met inside their event window, so that
+  // they are either set or clear until a host read decides them
+  logic     [NUM_IRQ-1:0] irq_either;
+  int unsigned            clears_open;
+  int unsigned            clears_decided;
+
   // Snapshot, fraction store and staging
   bit                     snap_valid;
   logic            [11:3] snap_group;
@@ -226,6 +235,7 @@ class odc_host_model;
   logic            [31:0] delay;
   logic            [63:0] offset;
   logic            [ 7:0] dg_status;
+  dg_event_t              dg_events                    [  $];
   logic            [15:0] dg_ignored;
   logic            [31:0] fwd                          [1:3];
   logic            [13:0] fwd_speed;
@@ -304,6 +314,9 @@ class odc_host_model;
     irq_unknown = '0;
     irq_unknown_until = 0;
     irq_events.delete();
+    irq_either = '0;
+    clears_open = 0;
+    clears_decided = 0;
     snap_valid = 1'b0;
     snap_group = '0;
     snap_high = '0;
@@ -316,6 +329,7 @@ class odc_host_model;
     delay = '0;
     offset = '0;
     dg_status = '0;
+    dg_events.delete();
     dg_ignored = '0;
     foreach (fwd[k]) fwd[k] = fwd_built(k) ? fwd_default : 32'h0;
     fwd_speed = '0;
@@ -449,11 +463,38 @@ class odc_host_model;
       irq_event_t item;
       item = irq_events.pop_front();
       irq_status |= item.set_bits & irq_built();
+      irq_either &= ~item.set_bits;
     end
     if (irq_unknown != 0 && x > irq_unknown_until) begin
       irq_status |= irq_unknown & irq_built();
       irq_unknown = '0;
     end
+    while (dg_events.size() != 0 && dg_events[0].edge_number < x)
+      dg_status |= dg_events.pop_front().set_bits;
+  endfunction
+
+  // DG_STATUS bits set at the end of clock n, and the IRQ_DG_ERR event in the
+  // clock after it
+  function void dg_event(longint unsigned n, logic [7:0] bits);
+    dg_event_t item;
+    int index;
+    item.edge_number = n;
+    item.set_bits = bits;
+    index = dg_events.size();
+    while (index > 0 && dg_events[index-1].edge_number > n) index--;
+    dg_events.insert(index, item);
+    add_irq_event(n + 1, NUM_IRQ'(1) << IRQ_DG_ERR);
+  endfunction
+
+  // A host read of IRQ_STATUS in clock x, once no event window is open,
+  // decides the bits that a clear left either set or clear
+  function void decide(logic [11:0] addr, longint unsigned x, logic [31:0] seen);
+    if ({addr[11:2], 2'b00} != REG_IRQ_STATUS || irq_either == '0) return;
+    settle(x);
+    if ((irq_unknown & irq_either) != '0) return;
+    irq_status = (irq_status & ~irq_either) | (NUM_IRQ'(seen) & irq_either);
+    clears_decided += $countones(irq_either);
+    irq_either = '0;
   endfunction
 
   // Run the pair up to clock x and take its IRQ_PAIR events
@@ -466,8 +507,8 @@ class odc_host_model;
   // Expected o_irq in clock x, with known = 0 where it cannot be predicted
   function void irq_output(longint unsigned x, output logic value, output bit known);
     settle(x - 1);
-    value = |(irq_status & irq_enable & irq_built());
-    known = (irq_unknown & irq_enable) == 0 || value;
+    value = |(irq_status & irq_enable & irq_built() & ~irq_either);
+    known = ((irq_unknown | irq_either) & irq_enable) == 0 || value;
   endfunction
 
   // Time difference that reaches the servo in clock c, with its TIME_DIFF event
@@ -637,7 +678,7 @@ class odc_host_model;
 
     void'(time_base.at(x));
     data = word_value(word);
-    if (word == REG_IRQ_STATUS) care = ~32'(irq_unknown);
+    if (word == REG_IRQ_STATUS) care = ~32'(irq_unknown | irq_either);
     if (word == REG_RX_ARM && x < rx_settle_edge) care[0] = 1'b0;
     care &= latch.word_care(word, x);
   endfunction
@@ -648,11 +689,10 @@ class odc_host_model;
     if (window_end > irq_unknown_until) irq_unknown_until = window_end;
   endfunction
 
-  // Datagram write bytes that the engine ignores, seen by clock x
-  function void datagram_ignored(int unsigned count, longint unsigned x);
-    dg_ignored   = (32'(dg_ignored) + count > 65535) ? 16'hFFFF : 16'(32'(dg_ignored) + count);
-    dg_status[7] = 1'b1;
-    irq_event_window(15'(1) << IRQ_DG_ERR, x);
+  // Datagram write bytes that the engine ignores, sampled at edge n
+  function void datagram_ignored(int unsigned count, longint unsigned n);
+    dg_ignored = (32'(dg_ignored) + count > 65535) ? 16'hFFFF : 16'(32'(dg_ignored) + count);
+    dg_event(n, 8'h80);
   endfunction
 
   // Clock in which a host access whose setup phase is sampled at edge setup
@@ -748,8 +788,7 @@ class odc_host_model;
     settle(n);
     if (dg_frame_open) begin
       ptp.datagram_abort();
-      dg_status[3] = 1'b1;
-      irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
+      dg_event(n, 8'h08);
     end
     dg_frame_open  = 1'b1;
     dg_had_frame   = 1'b1;
@@ -800,7 +839,7 @@ class odc_host_model;
       dg_ring_data[8*addr[1:0]+:8] = data;
       dg_ring_strb[addr[1:0]] = 1'b1;
     end else if (addr != REG_PAIR_ARM || !ptp.datagram_arm_byte(data, n)) begin
-      datagram_ignored(1, n + DG_STATUS_WINDOW);
+      datagram_ignored(1, n);
     end
   endfunction
 
@@ -814,8 +853,7 @@ class odc_host_model;
     clock = dg_compete.exists(n + 1) ? n + 2 : n + 1;
     ptp.datagram_frame_end(ok, n);
     if (!ok) begin
-      dg_status[2] = 1'b1;
-      irq_event_window(15'(1) << IRQ_DG_ERR, n + DG_STATUS_WINDOW);
+      dg_event(n, 8'h04);
     end else begin
       if (dg_delay_strb != 0) begin
         dg_access(clock);
@@ -934,7 +972,18 @@ class odc_host_model;
 
     case (word)
       REG_CTRL: ctrl = 2'(merge({30'b0, ctrl}, data, strb));
-      REG_IRQ_STATUS: irq_status &= ~(NUM_IRQ'(data & strb_mask(strb)));
+      REG_IRQ_STATUS: begin
+        logic [NUM_IRQ-1:0] cleared;
+        logic [NUM_IRQ-1:0] open;
+
+        // A bit whose event window is still open may be set on either side
+        // of the clear
+        cleared = NUM_IRQ'(data & strb_mask(strb));
+        open = cleared & irq_unknown & irq_built();
+        clears_open += $countones(open & ~irq_either);
+        irq_either = (irq_either & ~cleared) | open;
+        irq_status &= ~cleared;
+      end
       REG_IRQ_ENABLE: irq_enable = NUM_IRQ'(merge(32'(irq_enable), data, strb)) & irq_built();
       REG_DELAY: begin
         delay = merge(delay, data, strb);

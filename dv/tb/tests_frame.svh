@@ -476,7 +476,7 @@ task automatic frame_check_irq(string what, bit strict = 1'b1);
   mask[IRQ_RX_DONE] = 1'b1;
   mask[IRQ_TIME_DIFF] = 1'b1;
   mask[IRQ_DG_ERR] = 1'b1;
-  expected = fmodel.observe_irq(mask, data, known);
+  expected = fmodel.observe_irq(mask, data, known, path_edge);
   if (path_edge < fmodel.settle[REG_IRQ_STATUS[11:3]] || !known) begin
     frame_regs_open++;
     if (strict) chk.check(1'b0, $sformatf("%s IRQ_STATUS: model has no settled value", what));
@@ -580,6 +580,12 @@ task automatic frame_finish();
            frame_bytes_sent,
            frame_reads_checked,
            frame_reads_skipped
+           ));
+  chk.note($sformatf(
+           "status clears: %0d left a bit for its later set, %0d left one open, %0d bits read",
+           fmodel.clears_kept,
+           fmodel.clears_open,
+           fmodel.clears_decided
            ));
   frame_env_on = 1'b0;
   tb_if.idle_inputs();

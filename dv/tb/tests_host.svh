@@ -62,6 +62,8 @@ endtask
 task automatic host_finish();
   chk.check(host_irq_checked != 0, "o_irq was compared with the model");
   chk.note($sformatf("o_irq compared in %0d clocks", host_irq_checked));
+  chk.note($sformatf("IRQ_STATUS clears inside an event window: %0d, bits decided by a read: %0d",
+                     hmodel.clears_open, hmodel.clears_decided));
 endtask
 
 function automatic void host_check_timing(apb_result_t result);
@@ -100,6 +102,7 @@ function automatic void host_check_read(apb_result_t result, string what);
             expected,
             care
             ));
+  hmodel.decide(result.addr, result.done_edge - 1, result.rdata);
 endfunction
 
 function automatic void host_check_write(apb_result_t result, string what);

@@ -179,6 +179,7 @@ task automatic servo_read(logic [11:0] addr, string what, longint unsigned path 
             expected,
             care
             ));
+  svmodel.decide(addr, result.done_edge - 1, result.rdata);
   data = result.rdata;
 endtask
 
