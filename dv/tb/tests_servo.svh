@@ -59,12 +59,21 @@ end
 // difference once its delivery clock has passed: a step strobe from the start
 // of frame to the delivery clock drops it. A strobe up to the frame end sets
 // STALE at the frame end, a later one in the delivery clock, and the error
-// event follows one clock after the bit.
+// event follows one clock after the bit. The event of a drop at the frame end
+// goes to the model in the clock after the end, not at the delivery, so that
+// o_irq and a clear in between see it in its own clock.
 function automatic void servo_take_frames(longint unsigned now_edge);
   foreach (servo_frames[k]) begin
     if (!servo_frames[k].comp_taken && servo_frames[k].end_edge < now_edge) begin
       servo_frames[k].comp = fmodel.frame_comp;
       servo_frames[k].comp_taken = 1'b1;
+      foreach (svmodel.time_base.strobe_edges[j]) begin
+        if (svmodel.time_base.strobe_edges[j] >= servo_frames[k].sof_edge &&
+            svmodel.time_base.strobe_edges[j] <= servo_frames[k].end_edge) begin
+          svmodel.add_irq_event(servo_frames[k].end_edge + 1, 15'(1) << IRQ_DG_ERR);
+          break;
+        end
+      end
     end
   end
   while (servo_frames.size() != 0 && servo_arrival(
@@ -91,7 +100,7 @@ function automatic void servo_take_frames(longint unsigned now_edge);
       chk.note($sformatf(
                "difference of clock %0d dropped: a step landed after its start of frame", arrival));
       servo_stale++;
-      svmodel.add_irq_event((stale_at_end ? item.end_edge : arrival) + 1, 15'(1) << IRQ_DG_ERR);
+      if (!stale_at_end) svmodel.add_irq_event(arrival + 1, 15'(1) << IRQ_DG_ERR);
       continue;
     end
     diff = odc_frame_model::tdiff_job(item.comp, item.written, item.four_byte);
