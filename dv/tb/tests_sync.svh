@@ -256,7 +256,11 @@ task automatic sync_check_irq(string what);
   expected = {sync_model.overrun_events != 0, sync_model.err_events != 0,
               sync_model.rise_events[1] != 0, sync_model.rise_events[0] != 0};
   chk.check_eq($sformatf("%s: IRQ_STATUS SYNC bits", what), data[3:0], expected);
+
+  // Count the events up to the clear, which it clears with the ones read, and
+  // leave those of its own clock and later set
   apb.write(REG_IRQ_STATUS, 32'h0000_000F, 4'hF, err);
+  sync_model.advance(apb.last.done_edge - 1);
   sync_model.overrun_events = 0;
   sync_model.err_events = 0;
   sync_model.rise_events[0] = 0;
