@@ -1760,20 +1760,7 @@ task automatic ring_random();
         end
         default: frame_write_delay($urandom_range(100000));
       endcase
-      if ($urandom_range(3) == 0) begin
-        longint unsigned settled;
-
-        // Clear only once the last conversions have landed. The model sets
-        // their sticky bits at the capture, and the RTL sets them with the
-        // result, which a clear in between would leave set.
-        settled = fmodel.settle[REG_RX_STATUS[11:3]];
-        if (fmodel.settle[REG_DG_STATUS[11:3]] > settled)
-          settled = fmodel.settle[REG_DG_STATUS[11:3]];
-        if (fmodel.settle[REG_IRQ_STATUS[11:3]] > settled)
-          settled = fmodel.settle[REG_IRQ_STATUS[11:3]];
-        if (settled > tb_if.cycle + 1) clk_rst.before_edge(settled);
-        ring_clear_status();
-      end
+      if ($urandom_range(3) == 0) ring_clear_status();
       at = tb_if.cycle + 50 + $urandom_range(50);
     end
   end
