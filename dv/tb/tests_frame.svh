@@ -3095,6 +3095,183 @@ task automatic frame_delay_window();
   chk.check(fmodel.fork_new != 0, "some frame took DELAY from after a write in its window");
 endtask
 
+// Host clear of a status register that must be on the register path in
+// clock path, reported to the model
+task automatic frame_clear_at(longint unsigned path, logic [11:0] addr, logic [31:0] mask,
+                              string what);
+  longint unsigned path_edge;
+  clk_rst.before_edge(path - 1);
+  frame_apb_write(addr, mask, path_edge);
+  chk.check_eq({what, ": clear on the path in the planned clock"}, path_edge, path);
+  case (addr)
+    REG_RX_STATUS: fmodel.host_clear_rx_status(path_edge, mask);
+    REG_DG_STATUS: fmodel.host_clear_dg_status(path_edge, 11'(mask));
+    default: fmodel.host_clear_irq(path_edge, mask);
+  endcase
+endtask
+
+// Read a status bit once every event has landed and compare it with the
+// outcome that the specification gives for the clear, and the register with
+// the model
+task automatic frame_clear_result(logic [11:0] addr, int index, bit expected, string what);
+  logic [31:0] data;
+  logic [31:0] model;
+  logic [31:0] mask;
+  bit known;
+  longint unsigned path_edge;
+  frame_apb_read(addr, data, path_edge);
+  chk.check_eq({what, ": bit after the clear"}, data[index], expected);
+  mask = '1;
+  if (addr == REG_IRQ_STATUS) begin
+    fmodel.resolve(path_edge);
+    mask = '0;
+    mask[IRQ_RX_DONE] = 1'b1;
+    mask[IRQ_TIME_DIFF] = 1'b1;
+    mask[IRQ_DG_ERR] = 1'b1;
+    mask[IRQ_SPEED] = 1'b1;
+    model = fmodel.observe_irq(mask, data, known, path_edge);
+    if (path_edge < fmodel.settle[REG_IRQ_STATUS[11:3]]) known = 1'b0;
+  end else begin
+    model = fmodel.observe_reg(addr, path_edge, data, known);
+  end
+  if (!known) chk.check(1'b0, {what, ": model has no settled value"});
+  else chk.check_eq({what, ": register against the model"}, data & mask, model & mask);
+  ring_clear_status();
+endtask
+
+// Measurement whose completion clock is known: a late datagram arm completes
+// a one-port measurement two clocks after it reaches the latches, and with
+// more ports the next start of frame closes it. Returns the completion clock.
+function automatic longint unsigned frame_late_arm(odc_fpu fpu);
+  odc_datagram_t dgs[$];
+  odc_datagram_t none[$];
+  longint unsigned at;
+  longint unsigned done;
+  at = tb_if.cycle + 40;
+  dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+  done = frame_send(at, 5'd6, dgs, 10, 1'b1, fpu);
+  if (NUM_PORTS == 1) return at + longint'(fpu.byte_clock(2)) + 4;
+  void'(frame_send(done + 50, 5'd7, none, 10, 1'b1, fpu));
+  return done + 51;
+endfunction
+
+// Host clears of sticky bits of RX_STATUS, DG_STATUS and IRQ_STATUS one clock
+// before, in and one clock after the clock in which their event sets them.
+// A clear in that clock or earlier leaves the bit set. The clear of DONE in
+// its completion clock runs alone, under its own name.
+task automatic frame_status_clear(bit done_in_set_clock = 1'b0);
+  odc_fpu fpu;
+  odc_datagram_t none[$];
+  frame_setup();
+  fpu = new(42, 1'b0);
+  if (done_in_set_clock) begin
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned complete;
+      chk.note("DONE written with one in its completion clock");
+      complete = frame_late_arm(fpu);
+      frame_clear_at(complete, REG_RX_STATUS, 32'h1, "DONE");
+      clk_rst.before_edge(frame_last_scheduled() + 60);
+      frame_clear_result(REG_RX_STATUS, 0, 1'b1, "DONE, clear in the completion clock");
+    end
+    frame_finish();
+    return;
+  end
+
+  for (int d = -1; d <= 1; d++) begin
+    longint unsigned at;
+    longint unsigned done;
+    longint unsigned complete;
+    string when;
+    when = $sformatf("clear %0d clocks from the set", d);
+
+    chk.note($sformatf("BAD_FRAME in the frame-end clock F and IRQ_DG_ERR in F + 1, %s", when));
+    at = tb_if.cycle + 40;
+    done = frame_send(at, 5'd3, none, 20, 1'b0, fpu);
+    frame_clear_at(done + longint'(d), REG_DG_STATUS, 32'h4, "BAD_FRAME");
+    clk_rst.before_edge(done + 60);
+    frame_clear_result(REG_DG_STATUS, 2, d <= 0, {"BAD_FRAME, ", when});
+    at = tb_if.cycle + 40;
+    done = frame_send(at, 5'd4, none, 20, 1'b0, fpu);
+    frame_clear_at(done + 1 + longint'(d), REG_IRQ_STATUS, 32'(1) << IRQ_DG_ERR, "IRQ_DG_ERR");
+    clk_rst.before_edge(done + 60);
+    frame_clear_result(REG_IRQ_STATUS, IRQ_DG_ERR, d <= 0, {"IRQ_DG_ERR, ", when});
+
+    chk.note($sformatf("IRQ_TIME_DIFF in the delivery clock F + 43, %s", when));
+    begin
+      odc_datagram_t dgs[$];
+      ts_t comp;
+      at = tb_if.cycle + 40;
+      comp = frame_predict_comp(at, 5'd5);
+      dgs.push_back(frame_dg_write(REG_SYSTIME_LO, comp[71:8] - 64'd20, 8, 4));
+      done = frame_send(at, 5'd5, dgs, 16, 1'b1, fpu);
+    end
+    frame_clear_at(done + SEQ_BUDGET + 1 + longint'(d), REG_IRQ_STATUS,
+                   32'(1) << IRQ_TIME_DIFF, "IRQ_TIME_DIFF");
+    clk_rst.before_edge(done + SEQ_BUDGET + 60);
+    frame_clear_result(REG_IRQ_STATUS, IRQ_TIME_DIFF, d <= 0, {"IRQ_TIME_DIFF, ", when});
+
+    // A gigabit start of frame with code 30 after one at 100 Mb/s sets
+    // CODE_RANGE, SPEED_CHANGED and IRQ_SPEED at the end of clock s + 1
+    chk.note($sformatf("CODE_RANGE, SPEED_CHANGED and IRQ_SPEED in s + 1, %s", when));
+    for (int round = 0; round < 2; round++) begin
+      at = tb_if.cycle + 40;
+      done = frame_send(at, 5'd2, none, 20, 1'b1, fpu);
+      clk_rst.before_edge(done + 60);
+      ring_clear_status();
+      at = tb_if.cycle + 40;
+      done = frame_send(at, 5'd30, none, 20, 1'b1, gbe_fpu(), 1'b1);
+      if (round == 0) begin
+        frame_clear_at(at + 1 + longint'(d), REG_RX_STATUS, 32'h0100_0010,
+                       "CODE_RANGE and SPEED_CHANGED");
+        clk_rst.before_edge(done + 60);
+        frame_clear_result(REG_RX_STATUS, 4, d <= 0 && GBE_EN, {"CODE_RANGE, ", when});
+      end else begin
+        frame_clear_at(at + 1 + longint'(d), REG_IRQ_STATUS, 32'(1) << IRQ_SPEED, "IRQ_SPEED");
+        clk_rst.before_edge(done + 60);
+        frame_clear_result(REG_IRQ_STATUS, IRQ_SPEED, d <= 0 && GBE_EN, {"IRQ_SPEED, ", when});
+      end
+    end
+
+    chk.note($sformatf("DONE and IRQ_RX_DONE in the completion clock, %s", when));
+    if (d != 0) begin
+      complete = frame_late_arm(fpu);
+      frame_clear_at(complete + longint'(d), REG_RX_STATUS, 32'h1, "DONE");
+      clk_rst.before_edge(frame_last_scheduled() + 60);
+      frame_clear_result(REG_RX_STATUS, 0, d < 0, {"DONE, ", when});
+    end
+    complete = frame_late_arm(fpu);
+    frame_clear_at(complete + longint'(d), REG_IRQ_STATUS, 32'(1) << IRQ_RX_DONE, "IRQ_RX_DONE");
+    clk_rst.before_edge(frame_last_scheduled() + 60);
+    frame_clear_result(REG_IRQ_STATUS, IRQ_RX_DONE, d <= 0, {"IRQ_RX_DONE, ", when});
+  end
+
+  // With the sequencer idle, a port job is granted in its request clock r + 2
+  // of a capture sampled at edge r, and its last result in r + 7 sets
+  // TAG_MISMATCH. A clear in r + 1 comes before any result can exist.
+  if (NUM_PORTS > 1) begin
+    longint unsigned offsets[4] = '{1, 7, 8, SEQ_BUDGET + 7};
+    for (int n = 0; n < 4; n++) begin
+      odc_datagram_t dgs[$];
+      longint unsigned at;
+      longint unsigned done;
+      longint unsigned back;
+      chk.note($sformatf("TAG_MISMATCH of port 1, clear in clock r + %0d of its capture",
+                         offsets[n]));
+      at = tb_if.cycle + 40;
+      back = at + 400;
+      dgs.push_back(frame_dg_write(REG_RX_ARM, 64'h1, 1, 2));
+      frame_put_sof(1, back, 5'd7, 1'b1);
+      done = frame_send(at, 5'd8, dgs, 20, 1'b1, fpu);
+      frame_clear_at(back + offsets[n], REG_RX_STATUS, 32'(1) << 21, "TAG_MISMATCH");
+      void'(frame_send(done + 50, 5'd9, none, 10, 1'b1, fpu));
+      clk_rst.before_edge(frame_last_scheduled() + 60);
+      frame_clear_result(REG_RX_STATUS, 21, offsets[n] <= 7 && GBE_EN && LOOP_DIFF_EN,
+                         $sformatf("TAG_MISMATCH, clear in r + %0d", offsets[n]));
+    end
+  end
+  frame_finish();
+endtask
+
 task automatic run_frame_test(string name, output bit found);
   found = 1'b1;
   frame_regs_open = 0;
@@ -3128,6 +3305,8 @@ task automatic run_frame_test(string name, output bit found);
     "frame_end_byte": frame_end_byte();
     "frame_group_unmapped": frame_group_unmapped();
     "frame_delay_window": frame_delay_window();
+    "frame_status_clear": frame_status_clear();
+    "frame_status_clear_done": frame_status_clear(1'b1);
     default: found = 1'b0;
   endcase
 endtask
