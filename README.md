@@ -293,11 +293,20 @@ is the specification's.
 
 ## Known issues
 
-- The reference model takes a host clear of `RX_STATUS`, `DG_STATUS` or `IRQ_STATUS` in any clock, while
-  the model of a conversion sets its sticky bits at the capture, before the result that the RTL sets them
-  with. A clear in between leaves a bit set in the RTL and clear in the model. `ring_random` failed on this
-  with seed 3 on the `no_ring` build and now waits for the status registers to settle before it clears them
-  (`ring_random_noring_s3`). The other tests that clear these registers were not checked for the same race.
+- The reference model decides a host clear of `RX_STATUS`, `DG_STATUS` or `IRQ_STATUS` by the clock in which the
+  specification sets each sticky bit, so a clear before that clock leaves the bit set. Where that clock follows
+  a port conversion (DONE, INVALID, TAG_MISMATCH and `IRQ_RX_DONE`, which depend on the sequencer's schedule) or
+  the specification gives none (OVERRUN), the model knows it only within the job margin. A clear inside the
+  margin leaves the bit to the next settled host read, which the model takes as it finds it. Of the listed runs
+  only `ring_random`, which clears at random clocks, does this by chance, at most four times a run.
+  `frame_status_clear_*` clears BAD_FRAME, CODE_RANGE, SPEED_CHANGED, DONE and the interrupt bits of
+  `IRQ_DG_ERR`, `IRQ_TIME_DIFF`, `IRQ_SPEED` and `IRQ_RX_DONE` one clock before, in and after the clock in which
+  the specification sets them, and TAG_MISMATCH around its result with the sequencer idle, and checks each bit
+  against the specification as well as the model. Its clear of DONE in the completion clock fails and runs apart
+  (`frame_status_clear_done_def`, `frame_status_clear_done_min`). The RTL sets DONE and clears ARMED one clock
+  before the completion clock, in which the specification puts them with the `IRQ_RX_DONE` event, so a clear in
+  that clock takes the bit that the specification keeps. INVALID, which is set with DONE, was not run in this
+  case. The RTL is unchanged.
 - No test drives a broken byte-interface spacing into the PTP domain, so a pair arm byte of a new frame
   staged while commits of the previous frame end still wait (which the specification allows, because the arm
   makes no register-path access) is not run at the top level. The datagram engine unit testbench stages arms
