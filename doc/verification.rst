@@ -53,8 +53,9 @@ edges:
        end, delivery of a difference in clock F + 43 with steps on either side
        of the frame end and of the delivery clock, a datagram arm before an
        aborting start of frame, ``DELAY`` written while the frame job may wait
-       for its grant, and a short main-path test that also runs on the
-       netlists
+       for its grant, host clears of each status bit in the clock before the
+       one in which it is set, in that clock and in the clock after it, and a
+       short main-path test that also runs on the netlists
    * - ``sync_*``
      - SYNC0 and SYNC1 edge times and fine codes in every mode, activation,
        refusals, a start rewritten during activation or already past, update
@@ -126,6 +127,16 @@ a build it expects the ``IRQ_STATUS`` and ``IRQ_ENABLE`` bits of a removed
 interrupt source to read zero and ignore writes. The ``ring_*`` tests also run
 on the builds without ``RING_EN``, where they check that the registers read
 zero and that ``i_link`` and ``i_dg_frame_circ`` are ignored.
+
+The model sets each sticky bit of ``RX_STATUS``, ``DG_STATUS`` and
+``IRQ_STATUS`` at the end of the clock that the specification gives it, so a
+host clear before that clock leaves the bit set and a clear in it or after it
+clears the bit as the RTL does. Where that clock depends on the sequencer's
+schedule (DONE, INVALID, TAG_MISMATCH and ``IRQ_RX_DONE``) or is not given
+(OVERRUN), the model knows it only within the job's margin, and a clear inside
+the margin leaves the bit to the next host read of the register.
+``frame_status_clear`` places a clear of each bit with an exact clock one
+clock before, in and after that clock.
 The ``*_fwd_default`` entries build the default, minimal, ``no_loopdiff`` and
 ``no_ring`` builds with non-zero ``FWD_DEFAULT`` and ``RFWD_DEFAULT`` and run
 ``host_reset_values``, ``host_reset``, ``frame_reset_mid`` and ``ring_reset``,
