@@ -130,8 +130,8 @@ zero and that ``i_link`` and ``i_dg_frame_circ`` are ignored.
 
 The model sets each sticky bit of ``RX_STATUS``, ``DG_STATUS`` and
 ``IRQ_STATUS`` at the end of the clock that the specification gives it, so a
-host clear before that clock leaves the bit set and a clear in it or after it
-clears the bit as the RTL does. Where that clock depends on the sequencer's
+host clear in that clock or before it leaves the bit set and a later clear
+clears it. Where that clock depends on the sequencer's
 schedule (DONE, INVALID, TAG_MISMATCH and ``IRQ_RX_DONE``) or is not given
 (OVERRUN), the model knows it only within the job's margin, and a clear inside
 the margin leaves the bit to the next host read of the register.
