@@ -1677,6 +1677,7 @@ task automatic ptp_sync0_steps();
     for (int sign = 1; sign >= -1; sign -= 2) begin
       for (int delta = -1; delta <= 1; delta++) begin
         string what;
+        string label;
         what = $sformatf("%s of %s sign, strobe at the rise %s%0d", kinds[n].name(),
                          (sign > 0) ? "positive" : "negative", (delta < 0) ? "-" : "+",
                          (delta < 0) ? -delta : delta);
@@ -1734,8 +1735,10 @@ task automatic ptp_sync0_steps();
           chk.check_eq({what, ": rise in the predicted clock"}, taken, k);
           chk.check_eq({what, ": pair taken at the rise"}, hmodel.ptp.capture_clock, k);
           ptp_check_lead({what, ": pair"}, k, target, (system && delta == 0) ? step : 64'h0);
-          ptp_expect_status((delta > 0) ? 5'b11110 : 5'b11010,
-                            (delta > 0) ? {what, ": STALE"} : {what, ": not STALE"});
+          // Form the label first: a string built in a ternary argument of a
+          // waiting task is freed twice by Verilator 5.052
+          label = (delta > 0) ? {what, ": STALE"} : {what, ": not STALE"};
+          ptp_expect_status((delta > 0) ? 5'b11110 : 5'b11010, label);
         end
         ptp_read_pair(what);
         ptp_irq_pair_bit(what);
