@@ -1755,6 +1755,11 @@ works around them as stated.
   sequencer stayed in reset and the first directed test stopped with "drain
   did not finish".
 
+* A string formed by a conditional expression in the argument list of a
+  task that waits for clocks is freed twice when the task returns, and the run
+  stops with a double free. ``ptp_sync0_steps`` stopped so in the run of every
+  candidate, and it now forms the string in a variable first.
+
 Four changes in the sources let both simulators run them: the servo tests
 index a queue through a variable instead of an expression, the time model
 takes ``nominal()`` into a variable before its ``case``, the time base unit
