@@ -1672,19 +1672,17 @@ Results
 ~~~~~~~
 
 Measured with ``make coverage`` within ``make ci`` (six job slots) on commit
-6a01371: the 36 entries of the subset pass, and 118 of 118 cover points are
-hit. The seven builds took 459 s and the entries 243 s of one core each,
-187 s of it for ``servo_holdover_long_def``. The subset was picked from the
-per-entry data of a run of all 358 candidates of release 1.2, before the
-fixes of this tree. On this tree the subset hits every line and every branch
-of the merged data, so no candidate left out can add to it. The lines that
+7edee50: the 40 entries of the subset pass, and 158 of 158 cover points are
+hit. The eight builds took 469 s and the entries 132 s of one core each,
+106 s of it for ``servo_holdover_long_def``. The subset was picked on the
+same tests from the per-entry data of a run of every candidate: 400 entries
+that pass, and the two entries of ``frame_status_clear_done``, which fail as
+known issues and give no data. The subset hits every line and every branch of
+the merged data, so no candidate left out can add to it. The lines that
 would stay unhit are the constant functions that fill the sequencer's
 100 Mb/s and gigabit tables during elaboration, which never run in
 simulation, and they are excluded. The assertion sections of the units, with
-their helper registers, are not counted (``coverage_off``). The branch that
-release 1.2 left unhit (a SYNC load in the clock of the last result of a
-reported check) was replaced by the discard of every earlier job at an
-activation, and every side of the discard is hit.
+their helper registers, are not counted (``coverage_off``).
 
 .. list-table::
    :header-rows: 1
@@ -1693,17 +1691,17 @@ activation, and every side of the discard is hit.
      - Lines
      - Branches
    * - Default
-     - 1,909 of 1,922 (99.3%)
-     - 704 of 717 (98.2%)
+     - 2,037 of 2,046 (99.6%)
+     - 774 of 785 (98.6%)
    * - Minimal
-     - 1,465 of 1,605 (91.3%)
-     - 475 of 517 (91.9%)
+     - 1,306 of 1,623 (80.5%)
+     - 412 of 525 (78.5%)
    * - Unit testbenches
-     - 664 of 679 (97.8%)
-     - 257 of 282 (91.1%)
+     - 678 of 693 (97.8%)
+     - 267 of 290 (92.1%)
    * - All builds merged, against 90%
-     - 1,922 of 1,922 (100.0%)
-     - 717 of 717 (100.0%)
+     - 2,046 of 2,046 (100.0%)
+     - 785 of 785 (100.0%)
 
 Verilator differences
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1839,9 +1837,10 @@ the job's folder. Each proof setup was checked against a planted fault that is
 not equivalent, which it rejects. Every other row is killed by its tests, and
 no row is waived.
 
-Run by ``make mutants`` within ``make ci`` (eight job slots), all 66 rows pass:
-61 are killed by their tests and 5 are proved equivalent. M79 left the table
-when the datagram engine's staged-commit fix replaced its line.
+Run by ``make mutants`` within ``make ci`` (six job slots) on commit 7edee50,
+all 76 rows pass: 69 are killed by their tests and 7 are proved equivalent.
+M79 left the table when the datagram engine's staged-commit fix replaced its
+line.
 
 Each row's tests run in the order of the table until one fails, so the test
 that kills a row stands first where it is known. The killing tests of M08,

@@ -211,22 +211,24 @@ LATCH unit has no inputs and the PTP unit only its register decode.
 ### Coverage
 
 Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` within `make ci` (six
-job slots) on commit 6a01371. The run takes the 36 entries of `dv/coverage/subset.list`, which
-`dv/coverage/select_subset.py` picked from a run of all 358 candidate entries of release 1.2 because together
-they hit every line, branch and cover point bin that the candidates hit (the rule and the candidates are in
-`doc/verification.rst`). There are four exclusions, each with its reason in `dv/coverage/exclusions.txt`. All
-118 cover points of the test plan are hit, among them every SYNC mode and the past-start rule, both LATCH
-modes on both edges of both inputs, every monitor state and transition, the reference lost for 1,000 cycles
-and returning with a step (`servo_holdover_long_def`), every `DG_STATUS` error, every interrupt source, every
-pair of port speeds on each downstream port with the gigabit status bits, and every bin of the cable
-redundancy group (`cg_ring`). The figures of one build are lower than in release 1.2, because the subset
-leaves out an entry of one build whose points an entry of another build hits.
+job slots) on commit 7edee50. The run takes the 40 entries of `dv/coverage/subset.list`, which
+`dv/coverage/select_subset.py` picked from a run of all 400 passing candidate entries of the same tests
+because together they hit every line, branch and cover point bin that the candidates hit (the rule and the
+candidates are in Otley-DC verification, section Coverage). There are four exclusions, each with its reason
+in `dv/coverage/exclusions.txt`. All 158 cover points of the test plan are hit, among them every SYNC mode
+and the past-start rule, both LATCH modes on both edges of both inputs, every monitor state and transition,
+the reference lost for 1,000 cycles and returning with a step (`servo_holdover_long_def`), every `DG_STATUS`
+error, every interrupt source, every pair of port speeds on each downstream port with the gigabit status
+bits, every bin of the cable redundancy group (`cg_ring`), and every field, pair mode, trigger, owner,
+STALE cause and LATCH domain of the PTP time domain (`cg_ptp`, `cg_ptp_latch`). The figures of one build
+are lower than the merged ones, because the subset leaves out an entry of one build whose points an entry
+of another build hits.
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 1,909 of 1,922 (99.3%) | 704 of 717 (98.2%) |
-| Minimal | 1,465 of 1,605 (91.3%) | 475 of 517 (91.9%) |
-| All builds and unit testbenches merged, target 90% | 1,922 of 1,922 (100.0%) | 717 of 717 (100.0%) |
+| Default | 2,037 of 2,046 (99.6%) | 774 of 785 (98.6%) |
+| Minimal | 1,306 of 1,623 (80.5%) | 412 of 525 (78.5%) |
+| All builds and unit testbenches merged, target 90% | 2,046 of 2,046 (100.0%) | 785 of 785 (100.0%) |
 
 ### Three-node line
 
