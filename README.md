@@ -315,6 +315,12 @@ is the specification's.
   open one clock after the previous good end and carry no reference write, and the host model sets SPACING
   only for an early byte, an early good frame end and an early start of frame. It does not model a start of
   frame during the previous frame job or the SPACING drops of a time difference, so no PTP test drives them.
+- The PTP stack owns the PTP block, and `PTP_CTRL` holds every bit of it that the stack sets and keeps (the
+  LATCH domains and `PAIR_DG`). Outside the block it still writes bits that act only when written as one: the
+  arm bits of its LATCH inputs (byte 1 of `LATCH_CTRL`, written alone) and NEW, OVERRUN and its `IRQ_STATUS`
+  bits. The edge mode of its LATCH inputs and the enable of `IRQ_PAIR` sit in registers of the DC driver, so
+  the DC driver sets them for it (PTP time domain, section Two software stacks). Moving them into `PTP_CTRL`
+  would change the RTL and was not done.
 - In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
   change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
   STEPPED clear. The top-level tests (`ptp_latch_*`) cover a step between an edge and its conversion.
