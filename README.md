@@ -319,7 +319,8 @@ is the specification's.
   LATCH domains and `PAIR_DG`). Outside the block it still writes bits that act only when written as one: the
   arm bits of its LATCH inputs (byte 1 of `LATCH_CTRL`, written alone) and NEW, OVERRUN and its `IRQ_STATUS`
   bits. The edge mode of its LATCH inputs and the enable of `IRQ_PAIR` sit in registers of the DC driver, so
-  the DC driver sets them for it (PTP time domain, section Two software stacks). Moving them into `PTP_CTRL`
+  the DC driver sets them for it (Otley-DC interface specification, section PTP time domain, subsection Two
+  software stacks). Moving them into `PTP_CTRL`
   would change the RTL and was not done.
 - In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
   change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
