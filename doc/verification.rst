@@ -2076,6 +2076,19 @@ of one core each and the other test entries 1,574 s. The longest runs were
 243 s. Every check of a line run stays, so the line runs set the floor of the
 suite's time: about 5,000 s of one core, which two cores share with the rest.
 
+On commit 7edee50, on another 8-core machine that ran the simulations about
+2.3 times as fast, a ``.ci/run`` on six cores and one on the other two cores
+started together. On six cores the targets ended after these wall times:
+``elab`` 492 s, ``lint`` 505 s, ``formal`` 656 s, ``coverage`` 710 s,
+``mutants`` 859 s and ``test`` 872 s, and its processes took 4,078 s of
+processor time. On two cores they ended after 784 s, 787 s, 1,853 s,
+1,932 s, 2,233 s and 2,331 s, with 4,101 s of processor time. The line
+entries took 2,164 s of one core each in the six-core run and the other test
+entries 887 s. The longest runs were ``line_jitter_def`` (483 s),
+``line_ring_break_def`` (455 s), ``line_ring_master_def`` (339 s),
+``sync_jitter_def`` (246 s) and ``line_accuracy_def`` (170 s, with the PTP
+stack on follower 2). The coverage builds took 469 s and its entries 132 s.
+
 A compiler cache does not shorten the coverage builds. With ccache as
 Verilator's ``OBJCACHE`` and an empty cache, the top-level coverage builds of
 ``no_gbe``, ``no_ring`` and ``no_latch``, made one after another on one core,

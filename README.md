@@ -131,15 +131,14 @@ processes of the run, as `time` counts it.
 
 | Cores | Tree | Wall time | Processor time | Result |
 |---|---|---|---|---|
-| 6 | commit 6a01371 (after which the mutant table, the time base specification and documents changed) | 27 minutes (1,642 s) | 7,541 s | every target passed but `make mutants`, where M25 could not be applied because its line had moved and its text stands three times in the file: 488 of 488 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. With M25's row following its line, `make mutants` alone on commit b0ce47c passed 66 of 66 rows (61 killed, 5 proved equivalent, none waived) in 4 minutes on 6 cores, 495 s of processor time |
-| 2 | commit d43fe05, before the one-clock forms of the SYNC channel's assertions, the top-level SYNC activation test, the fix of M25's row and the raised time-out | 81 minutes (4,883 s) | 8,743 s | every target passed but `make mutants`, where M25 could not be applied as above: 486 of 486 tests, 36 of 36 coverage entries, 24 proof tasks with the SYNC placement check, 65 of 66 mutant rows, lint and the structural checks. The six-core run and other simulations used the other six cores for most of its time |
+| 6 | commit 7edee50 (after which only documents changed) | 15 minutes (872 s) | 4,078 s | every target passed: 530 of 530 tests (the two known failing entries of `frame_status_clear_done` failed as listed), 40 of 40 coverage entries, 26 proof tasks with the SYNC placement check, 76 of 76 mutant rows (69 killed, 7 proved equivalent, none waived), lint and the structural checks |
+| 2 | commit 7edee50, started with the six-core run on the other six cores | 39 minutes (2,331 s) | 4,101 s | the same as the six-core run |
 
-A six-core run of release 1.2's tree, beside the same kind of load, took 67 minutes and 13,361 s of
-processor time. Most of the change comes from the coverage run: 36 entries that keep the merged figures
-instead of 358, and a single-node test of the long holdover instead of a line run in Verilator. Its builds
-and entries took 1,804 s and 3,787 s of one core each in that run, and 459 s and 243 s in this one. The rest
-comes from the one-clock forms of the multi-clock assertions, the sequencer proofs on PDR, and the random
-top-level entries on the simulator instead of two Verilator builds.
+Both runs were made on a machine that ran the simulations about 2.3 times as fast as the one on which
+release 1.2 was measured (`line_jitter_def` took 483 s and 582 s, against 1,112 s and 1,551 s there), so
+the figures of one machine do not carry over to another. On that earlier machine a six-core run of release
+1.2's tree took 67 minutes and 13,361 s of processor time, and a two-core run of a tree with the fixes of
+release 1.2 took 81 minutes.
 
 ### Area and timing
 
@@ -423,15 +422,16 @@ is the specification's.
 - A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
   that time lands in the upstream node's loop difference. The line's master takes it from its own model of
   the frame length, and no forwarding constant covers it.
-- `make ci` on two cores misses the aim of 80 minutes by about a minute in the one two-core run of this
-  tree's line of work: 81 minutes on commit d43fe05, beside other runs on the other six cores (see Measured
-  results). The final tree was not run on two cores. Its six-core run took 7,541 s of processor time against
-  8,743 s for the two-core run, so two cores kept busy would need about 63 minutes for it, but that figure is
-  an estimate, not a measurement. Every test, proof task, mutant row and lint and structural check stays, and
-  the line runs alone take about 5,000 s of one core.
-- `line_jitter_def` is the longest run of `make ci`: 1,112 s in the six-core run and 1,551 s in the two-core
-  run beside other loads. The wall-clock time-out of a test entry was raised from 1,800 s to 3,600 s for
-  it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated time.
+- `make ci` on two cores took 39 minutes on commit 7edee50, within the 80 minutes of the aim (see Measured
+  results), on a machine that runs the simulations about 2.3 times as fast as the one on which release 1.2
+  was measured. There a two-core run of an earlier tree took 81 minutes. The suite now takes about 4,100 s
+  of processor time, so two cores of a machine as slow as that one would need about 80 minutes or more. That
+  figure is an estimate, not a measurement. Every test, proof task, mutant row and lint and structural check
+  stays, and the line runs take about half of the processor time.
+- `line_jitter_def` is the longest run of `make ci`: 483 s in the six-core run and 582 s in the two-core run
+  (1,112 s and 1,551 s on the earlier machine). The wall-clock time-out of a test entry was raised from
+  1,800 s to 3,600 s for it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated
+  time.
 - Joining line runs that share a setup was tried and not taken. Lock, accuracy and ref_rw in one run, and
   the same at 1 Gb/s, saved about 3% of the simulated cycles, because the setup takes about 8 cycles and a
   later phase still settles for 50. Both ring runs in one run would take about 2,500 s on one core.
