@@ -366,8 +366,10 @@ PT-4 are its findings.
        pair block.
      - ``ptp_owner_def`` (host and datagram arms in one clock under each
        owner, an arm of the other side while the owner reads, a committed arm
-       dropped after an owner change), ``ptp_dg_access_def`` (a datagram read
-       of the whole pair block), the pair proof ``ptp/odc_ptp_pair.sby``
+       dropped after an owner change), ``ptp_owner_switch_def`` (``PAIR_DG``
+       written both ways in the clock in which a committed datagram arm acts
+       and in the clocks on either side), ``ptp_dg_access_def`` (a datagram
+       read of the whole pair block), the pair proof ``ptp/odc_ptp_pair.sby``
    * - PT-2
      - Two software stacks share one staging register and one snapshot. A
        ``PTP_STEP_LO`` write, the DC driver's ``OFFSET`` pair and then
@@ -376,8 +378,9 @@ PT-4 are its findings.
        read-modify-write of ``LATCH_CTRL`` by both stacks loses a write.
      - Medium
      - The PTP block has its own staging register and snapshot, and every bit
-       that the PTP stack writes, the LATCH domain bits included, is in
-       ``PTP_CTRL``.
+       that the PTP stack sets and keeps, the LATCH domain bits included, is in
+       ``PTP_CTRL``. Outside the block the stack writes only bits that act
+       when written as one (LATCH arms, NEW, OVERRUN and ``IRQ_STATUS``).
      - ``ptp_access_mix_def`` and ``_min`` (PTP 64-bit accesses interleaved
        with 64-bit accesses of other registers both ways, against the model)
    * - PT-3
@@ -393,7 +396,10 @@ PT-4 are its findings.
        ``OFFSET`` write, a PTP load and a PTP step, cleared by an arm, and
        captures in the clock of each strobe and the clock before),
        ``ptp_stale_dg_def`` (the frame that writes ``OFFSET`` and arms
-       ``NOW``, and a datagram offset step after a capture)
+       ``NOW``, and a datagram offset step after a capture),
+       ``ptp_sync0_steps_def`` (``SYNC0`` pairs with a step strobe in the
+       clock before, of and after the rise), ``ptp_arm_spacing_def`` (a
+       frame's own offset step moved to F + 8 by a read of the next frame)
    * - PT-4
      - The 2,300-cell allowance is smaller than the plan's own shares, before
        arm staging, trim saturation and the interrupt and ID bits.
