@@ -304,11 +304,14 @@ is the specification's.
   `frame_status_clear_*` clears BAD_FRAME, CODE_RANGE, SPEED_CHANGED, DONE and the interrupt bits of
   `IRQ_DG_ERR`, `IRQ_TIME_DIFF`, `IRQ_SPEED` and `IRQ_RX_DONE` one clock before, in and after the clock in which
   the specification sets them, and TAG_MISMATCH around its result with the sequencer idle, and checks each bit
-  against the specification as well as the model. Its clear of DONE in the completion clock fails and runs apart
-  (`frame_status_clear_done_def`, `frame_status_clear_done_min`). The RTL sets DONE and clears ARMED one clock
-  before the completion clock, in which the specification puts them with the `IRQ_RX_DONE` event, so a clear in
-  that clock takes the bit that the specification keeps. INVALID, which is set with DONE, was not run in this
-  case. The RTL is unchanged.
+  against the specification as well as the model.
+- A host clear of DONE in the completion clock of a measurement clears it, where the specification keeps it
+  (`frame_status_clear_done_def` and `frame_status_clear_done_min`, which fail and run apart as known
+  entries). A read in the completion clock already shows DONE set and ARMED clear, while the specification
+  sets DONE at the end of that clock with the `IRQ_RX_DONE` event, and a bit that is set and written with one
+  in the same clock stays set. The behaviour dates from release 1.0. INVALID, which is set with DONE, was not
+  run in this case. The RTL and the specification are unchanged, so whether the RTL or the specification's
+  completion rule changes is still open.
 - A pair arm byte of a new frame staged while commits of the previous frame end still wait is run at the top
   level only by `ptp_arm_spacing` (default, minimal and `no_ptp` builds, seed 1), which passes. Its frames
   open one clock after the previous good end and carry no reference write, and the host model sets SPACING
@@ -319,8 +322,7 @@ is the specification's.
   arm bits of its LATCH inputs (byte 1 of `LATCH_CTRL`, written alone) and NEW, OVERRUN and its `IRQ_STATUS`
   bits. The edge mode of its LATCH inputs and the enable of `IRQ_PAIR` sit in registers of the DC driver, so
   the DC driver sets them for it (Otley-DC interface specification, section PTP time domain, subsection Two
-  software stacks). Moving them into `PTP_CTRL`
-  would change the RTL and was not done.
+  software stacks). Moving them into `PTP_CTRL` would change the RTL and was not done.
 - In `line_accuracy_def` the PTP stack checks a stamp's STEPPED bit only where the landing clock cannot
   change it, and its one PTP step lands about a microsecond after a pulse, so every stamp there expects
   STEPPED clear. The top-level tests (`ptp_latch_*`) cover a step between an edge and its conversion.
