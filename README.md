@@ -309,7 +309,7 @@ is the specification's.
   (`frame_status_clear_done_def` and `frame_status_clear_done_min`, which fail and run apart as known
   entries). A read in the completion clock already shows DONE set and ARMED clear, while the specification
   sets DONE at the end of that clock with the `IRQ_RX_DONE` event, and a bit that is set and written with one
-  in the same clock stays set. The behaviour dates from release 1.0. INVALID, which is set with DONE, was not
+  in the same clock stays set. The behaviour is older than the PTP addition. INVALID, which is set with DONE, was not
   run in this case. The RTL and the specification are unchanged, so whether the RTL or the specification's
   completion rule changes is still open.
 - A pair arm byte of a new frame staged while commits of the previous frame end still wait is run at the top
