@@ -146,8 +146,10 @@ to ``SYNC0_START`` affect only the next activation.
 SYNC1 starts only together with SYNC0. A write with ACT0 set while SYNC0 runs
 changes nothing but the stored MODE, which takes effect at the next
 activation, and its ACT1 is ignored unless it is clear. A write with ACT0 clear
-deactivates both outputs, and a write with ACT1 clear deactivates SYNC1. A
-deactivated output is low from the next clock, with code 0.
+deactivates both outputs, and a write with ACT1 clear deactivates SYNC1. While
+SYNC0 is off, every write of ``SYNC_CTRL`` deactivates a single-shot SYNC1 that
+still runs from the earlier activation (subsection SYNC1), whatever it writes.
+A deactivated output is low from the next clock, with code 0.
 
 The first targets are checked like every other (see `Targets and the window`_).
 If the start, or with SYNC1 the start plus the shift, is late, the activation
@@ -257,11 +259,13 @@ computed with the shift and width that are active when SYNC1 takes its base.
 A later check of the same target, after a step or while it waits beyond the
 window, keeps them even when an update has applied in between.
 In single-shot mode SYNC1 makes one pulse at the start time plus the shift, and
-it stops after that pulse even when SYNC0 has already stopped. If SYNC0 is
-activated again with ACT1 before then, SYNC1 is not started again. It keeps its
-placement errors e, a pulse in progress ends at its own falling target, a
-target of the earlier activation that has not risen yet is dropped, and SYNC1
-then takes the bases of the new activation.
+it stops after that pulse even when SYNC0 has already stopped. A write of
+``SYNC_CTRL`` before then deactivates it (subsection Activation), so a pulse in
+progress ends in the clock of the write, and an edge that its compare has
+placed but that has not reached the output is dropped. If the write activates
+SYNC0 with ACT1, SYNC1 starts again in the same clock, with the start plus the
+new shift as its first target and its placement errors e cleared like those of
+any activation.
 
 Targets and the window
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -504,6 +508,12 @@ Requests that meet
        its result ignored.
    * - ACT1 set while SYNC0 runs
      - Ignored. SYNC1 starts only with an activation of SYNC0.
+   * - A write of ``SYNC_CTRL`` while SYNC0 is off and a single-shot SYNC1 of
+       the earlier activation still runs
+     - SYNC1 is deactivated in the clock of the write, also when the write
+       activates nothing or is refused with CFG_ERR. An activation with ACT1
+       in the write starts SYNC1 again, so its first rise lies within one fine
+       step of the new target even where the old pulse would still be high.
    * - A step that makes both pending targets late
      - LATE0 and LATE1 are both set (subsection Steps)
    * - A step in the clock of a compare hit or of the edge it places
