@@ -23,8 +23,8 @@
    * - A start of frame against the conversion of its own slot, an arm
        against a capture or a conversion in progress, a further datagram arm
        of an armed frame against a pending host arm, a write of ``FWDk``
-       during a measurement, and a measurement that completes in the clock in
-       which the next one starts
+       during a measurement, and a measurement that starts in the clock in
+       which the previous one sets DONE or completes
      - `Port receive latches`_, subsections Arming and Busy slots and lost
        arms
    * - A status event and a write of one to the same bit of ``RX_STATUS`` in

@@ -128,8 +128,10 @@ A measurement is complete when ``RX0`` is written and every built port k of 1 to
 3 has either written ``RXk`` (and ``LOOPk``) or been closed without a capture by
 the next accepted port-0 start of frame. A port that never sees the frame come
 back therefore completes at the next port-0 start of frame, and its VALID bit
-stays clear with its registers unchanged. At completion, ARMED falls, DONE is
-set and the ``IRQ_RX_DONE`` event pulses for one clock, all in the same clock:
+stays clear with its registers unchanged. ARMED falls and DONE is set at the
+end of the clock before the completion clock, so a read in the completion clock
+already shows them, and the ``IRQ_RX_DONE`` event pulses for one clock in the
+completion clock:
 
 * the clock after the last register write of the measurement, when that write
   is a conversion result at the end of clock r (completion in clock r + 1),
@@ -199,10 +201,11 @@ Steps during a measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A step of system time that lands inside a measurement makes its values
-inconsistent. The measurement is flagged with INVALID at completion if the step
-strobe of the time base is high in any clock from the clock of the measured
-frame's port-0 start of frame to the clock of the last conversion result of a
-value it keeps (port 0 always, and each port k that captured). Steps while the
+inconsistent. The measurement is flagged with INVALID if the step strobe of the
+time base is high in any clock from the clock of the measured frame's port-0
+start of frame to the clock of the last conversion result of a value it keeps
+(port 0 always, and each port k that captured). INVALID is set together with
+DONE, at the end of the clock before the completion clock. Steps while the
 measurement only waits for ports that never capture do not count. Repeat a
 flagged measurement.
 
@@ -238,9 +241,9 @@ pending. A host arm that is pending when a port-0 start of frame arrives while
 conversions of the previous measurement still run stays pending until the next
 port-0 start of frame.
 
-If a measurement completes in the clock in which the next one starts, the
-``IRQ_RX_DONE`` event still pulses, and DONE, INVALID, VALID and LOOP_RANGE
-describe the new measurement.
+If the next measurement starts in the clock in which DONE is set, or in the
+completion clock, the ``IRQ_RX_DONE`` event still pulses, and DONE, INVALID,
+VALID and LOOP_RANGE describe the new measurement.
 
 Registers
 ~~~~~~~~~
