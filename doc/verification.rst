@@ -132,9 +132,9 @@ The model sets each sticky bit of ``RX_STATUS``, ``DG_STATUS`` and
 ``IRQ_STATUS`` at the end of the clock that the specification gives it, so a
 host clear in that clock or before it leaves the bit set and a later clear
 clears it. Where that clock depends on the sequencer's
-schedule (DONE, INVALID, TAG_MISMATCH and ``IRQ_RX_DONE``) or is not given
-(OVERRUN), the model knows it only within the job's margin, and a clear inside
-the margin leaves the bit to the next host read of the register.
+schedule (DONE, INVALID, TAG_MISMATCH and ``IRQ_RX_DONE``), the model knows it
+only within the job's margin, and it keeps OVERRUN within that margin too. A
+clear inside the margin leaves the bit to the next host read of the register.
 ``frame_status_clear`` places a clear of each bit with an exact clock one
 clock before, in and after that clock.
 The ``*_fwd_default`` entries build the default, minimal, ``no_loopdiff`` and

@@ -21,7 +21,9 @@ A port-0 start of frame while a frame is open aborts the open frame. Its staged
 writes and its reference write are discarded, and the sticky bit ABORT is set.
 A frame end in the same clock as a port-0 start of frame is treated the same
 way. It counts as part of the abort and not as a frame end, so it does not set
-SPACING.
+SPACING. A byte strobe in the clock of a port-0 start of frame belongs to the
+frame state before it. Outside a frame it is ignored, and in an open frame it
+is served in that frame and sets SPACING.
 
 The compensated time of a frame is ``JOB_FRAME`` result ``sel1``, computed when
 the frame opens (section `Port receive latches`_):

@@ -226,6 +226,10 @@ OVERRUN:
   slot still holds the previous frame's capture waiting for its conversion
   grant. That port then has no capture for the new frame.
 
+OVERRUN is set at the end of the clock in which the start of frame is ignored,
+which for a reversed port is the clock s of the port-0 start of frame (section
+`Cable redundancy`_).
+
 A port-0 start of frame that is accepted in the clock of the previous frame's
 last ``JOB_FRAME`` result, which also breaks the spacing, closes only the ports
 of a running measurement that have no capture. A port that holds its capture

@@ -59,7 +59,9 @@ zero.
 
 The first update after the monitor enters acquire from free-run or holdover
 starts from I = -trim and W = 0 instead of the stored values, so that the loop
-takes over from the trim in force without a jump.
+takes over from the trim in force without a jump. A first update that a step
+discards still counts as the first, and the next update uses the stored
+integrator and windup flag.
 
 The servo never lets the trim leave ±4,026,531, and never changes it by more
 than S in one write. These hold together even when you lower ``TRIM_CLAMP``

@@ -259,10 +259,12 @@ computed with the shift and width that are active when SYNC1 takes its base.
 A later check of the same target, after a step or while it waits beyond the
 window, keeps them even when an update has applied in between.
 In single-shot mode SYNC1 makes one pulse at the start time plus the shift, and
-it stops after that pulse even when SYNC0 has already stopped. A write of
-``SYNC_CTRL`` before then deactivates it (subsection Activation), so a pulse in
-progress ends in the clock of the write, and an edge that its compare has
-placed but that has not reached the output is dropped. If the write activates
+it stops after that pulse even when SYNC0 has already stopped. It stops in the
+first clock in which its output is low after its pulse, so ACT1 and status
+bit 1 read zero from the next clock. A write of ``SYNC_CTRL`` before then
+deactivates it (subsection Activation), so a pulse in progress ends in the
+clock of the write, and an edge that its compare has placed but that has not
+reached the output is dropped. If the write activates
 SYNC0 with ACT1, SYNC1 starts again in the same clock, with the start plus the
 new shift as its first target and its placement errors e cleared like those of
 any activation.
@@ -449,6 +451,12 @@ target is late. A step that passes both pending targets therefore sets LATE0
 and LATE1, unless an activation comes before the last result of the SYNC1
 check or in its clock, which then ignores it (subsection Activation).
 
+A step while the SYNC1 check that a late SYNC0 target left running is in
+flight, or in the clock of its result, repeats it from the new time, and it
+still sets LATE1 if the target is late. A write that deactivates SYNC1 in the
+clock of the late SYNC0 result also ends that check, so LATE1 is not set. A
+later deactivating write does not end it.
+
 Refused configurations
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -506,6 +514,12 @@ Requests that meet
    * - Deactivation in the clock in which a check would be requested
      - No request is raised. A request that is already raised is granted and
        its result ignored.
+   * - Deactivation in the clock of a check result
+     - The result still acts, so a late target sets LATE0 or LATE1 as the
+       output stops.
+   * - Compare hit in the clock of a deactivation of its output
+     - The hit does not count. It checks no pending update and sets no
+       OVERRUN0 or OVERRUN1.
    * - ACT1 set while SYNC0 runs
      - Ignored. SYNC1 starts only with an activation of SYNC0.
    * - A write of ``SYNC_CTRL`` while SYNC0 is off and a single-shot SYNC1 of

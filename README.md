@@ -297,8 +297,8 @@ is the specification's.
 
 - The reference model decides a host clear of `RX_STATUS`, `DG_STATUS` or `IRQ_STATUS` by the clock in which the
   specification sets each sticky bit, so a clear before that clock leaves the bit set. Where that clock follows
-  a port conversion (DONE, INVALID, TAG_MISMATCH and `IRQ_RX_DONE`, which depend on the sequencer's schedule) or
-  the specification gives none (OVERRUN), the model knows it only within the job margin. A clear inside the
+  a port conversion (DONE, INVALID, TAG_MISMATCH and `IRQ_RX_DONE`, which depend on the sequencer's schedule),
+  the model knows it only within the job margin, and it keeps OVERRUN within that margin too. A clear inside the
   margin leaves the bit to the next settled host read, which the model takes as it finds it. Of the listed runs
   only `ring_random`, which clears at random clocks, does this by chance, at most four times a run.
   `frame_status_clear_*` clears BAD_FRAME, CODE_RANGE, SPEED_CHANGED, DONE and the interrupt bits of
@@ -351,8 +351,6 @@ is the specification's.
   armed only after the old fall and comes late, and the SYNC1 assertions of the channel fire in the SYNC unit
   testbench. The specification gives no rule for this case, no refused configuration prevents it, and the RTL
   is unchanged. The SYNC proofs exclude it (a load only while no pulse is high, falling or rising).
-- The specification does not say what a deactivation in the clock of the last result of a check does. The
-  RTL lets that result act, so a late target sets LATE0 or LATE1 as the output stops.
 - Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,995 against 1,700),
   the port latches (920 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
