@@ -136,7 +136,12 @@ schedule (DONE, INVALID, TAG_MISMATCH and ``IRQ_RX_DONE``), the model knows it
 only within the job's margin, and it keeps OVERRUN within that margin too. A
 clear inside the margin leaves the bit to the next host read of the register.
 ``frame_status_clear`` places a clear of each bit with an exact clock one
-clock before, in and after that clock.
+clock before, in and after that clock. With one port the early clear of DONE
+would meet the datagram arm on the register path, so it goes two clocks before
+the set instead.
+``frame_status_clear_done`` clears DONE one clock before, in and after the
+completion clock, and reads DONE and ARMED in the completion clock and in the
+clock before it.
 The ``*_fwd_default`` entries build the default, minimal, ``no_loopdiff`` and
 ``no_ring`` builds with non-zero ``FWD_DEFAULT`` and ``RFWD_DEFAULT`` and run
 ``host_reset_values``, ``host_reset``, ``frame_reset_mid`` and ``ring_reset``,
@@ -1676,12 +1681,12 @@ Measured with ``make coverage`` within ``make ci`` (six job slots) on commit
 hit. The eight builds took 469 s and the entries 132 s of one core each,
 106 s of it for ``servo_holdover_long_def``. The subset was picked on the
 same tests from the per-entry data of a run of every candidate: 400 entries
-that pass, and the two entries of ``frame_status_clear_done``, which fail as
-known issues and give no data. The subset hits every line and every branch of
-the merged data, so no candidate left out can add to it. The lines that
-would stay unhit are the constant functions that fill the sequencer's
-100 Mb/s and gigabit tables during elaboration, which never run in
-simulation, and they are excluded. The assertion sections of the units, with
+that pass, and the two entries of ``frame_status_clear_done``, which failed
+as known issues on that commit and gave no data. The subset hits every line
+and every branch of the merged data, so no candidate left out can add to it.
+The lines that would stay unhit are the constant functions that fill the
+sequencer's 100 Mb/s and gigabit tables during elaboration, which never run
+in simulation, and they are excluded. The assertion sections of the units, with
 their helper registers, are not counted (``coverage_off``).
 
 .. list-table::

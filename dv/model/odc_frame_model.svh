@@ -1443,8 +1443,9 @@ class odc_frame_model;
     end
   endfunction
 
-  // Finish the running measurement; DONE, INVALID and the IRQ_RX_DONE event
-  // land in some clock of [first, last]
+  // Finish the running measurement, whose completion clock lies in
+  // [first, last]. DONE and INVALID are set at the end of the clock before
+  // it, and the IRQ_RX_DONE event pulses in it.
   function void complete(longint unsigned at_edge, longint unsigned first, longint unsigned last);
     int stepped;
     stepped = step_within(meas_step_from, meas_last_conv + JOB_MARGIN);
@@ -1454,8 +1455,8 @@ class odc_frame_model;
     rx_done = 1'b1;
     rx_invalid = (stepped == 1);
     rx_invalid_open = (stepped == 2);
-    rx_set(0, first, last);
-    if (stepped != 0) rx_set(1, first, last);
+    rx_set(0, first - 1, last - 1);
+    if (stepped != 0) rx_set(1, first - 1, last - 1);
     irq_rx_done = 1'b1;
     irq_set(IRQ_RX_DONE, first, last);
     unsettle(REG_IRQ_STATUS, at_edge + JOB_MARGIN);

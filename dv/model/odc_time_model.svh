@@ -789,10 +789,11 @@ class odc_host_model;
     return 1'b1;
   endfunction
 
-  // Measurement complete in clock x: ARMED falls and the event pulses
+  // Measurement complete in clock x: ARMED is clear in a read in x, and the
+  // event pulses in x
   function void rx_complete(longint unsigned x);
     rx_armed = 1'b0;
-    rx_settle_edge = x + 1;
+    rx_settle_edge = x;
     add_irq_event(x, 15'(1) << IRQ_RX_DONE);
   endfunction
 

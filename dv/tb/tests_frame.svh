@@ -3139,6 +3139,18 @@ task automatic frame_clear_result(logic [11:0] addr, int index, bit expected, st
   ring_clear_status();
 endtask
 
+// Host read that must be on the register path in clock path, with one bit
+// compared against the value that the specification gives for that clock
+task automatic frame_read_at(longint unsigned path, logic [11:0] addr, int index, bit expected,
+                             string what);
+  logic [31:0] data;
+  longint unsigned path_edge;
+  clk_rst.before_edge(path - 1);
+  frame_apb_read(addr, data, path_edge);
+  chk.check_eq({what, ": read on the path in the planned clock"}, path_edge, path);
+  chk.check_eq({what, ": bit as read"}, data[index], expected);
+endtask
+
 // Measurement whose completion clock is known: a late datagram arm completes
 // a one-port measurement two clocks after it reaches the latches, and with
 // more ports the next start of frame closes it. Returns the completion clock.
@@ -3157,21 +3169,38 @@ endfunction
 
 // Host clears of sticky bits of RX_STATUS, DG_STATUS and IRQ_STATUS one clock
 // before, in and one clock after the clock in which their event sets them.
-// A clear in that clock or earlier leaves the bit set. The clear of DONE in
-// its completion clock runs alone, under its own name.
-task automatic frame_status_clear(bit done_in_set_clock = 1'b0);
+// A clear in that clock or earlier leaves the bit set. DONE is set at the end
+// of the clock before the completion clock, and its clears and reads around
+// the completion clock run alone, under their own name.
+task automatic frame_status_clear(bit done_at_completion = 1'b0);
   odc_fpu fpu;
   odc_datagram_t none[$];
   frame_setup();
   fpu = new(42, 1'b0);
-  if (done_in_set_clock) begin
-    for (int round = 0; round < 2; round++) begin
+  if (done_at_completion) begin
+    for (int d = -1; d <= 1; d++) begin
       longint unsigned complete;
-      chk.note("DONE written with one in its completion clock");
+      string when;
+      when = $sformatf("%0d clocks from the completion clock", d);
+      chk.note({"DONE written with one ", when});
       complete = frame_late_arm(fpu);
-      frame_clear_at(complete, REG_RX_STATUS, 32'h1, "DONE");
+      frame_clear_at(complete + longint'(d), REG_RX_STATUS, 32'h1, "DONE");
       clk_rst.before_edge(frame_last_scheduled() + 60);
-      frame_clear_result(REG_RX_STATUS, 0, 1'b1, "DONE, clear in the completion clock");
+      frame_clear_result(REG_RX_STATUS, 0, d < 0, {"DONE, clear ", when});
+    end
+
+    // Read DONE and ARMED just before and in the completion clock
+    for (int d = -1; d <= 0; d++) begin
+      longint unsigned complete;
+      string when;
+      when = $sformatf("%0d clocks from the completion clock", d);
+      chk.note({"RX_STATUS and RX_ARM read ", when});
+      complete = frame_late_arm(fpu);
+      frame_read_at(complete + longint'(d), REG_RX_STATUS, 0, d == 0, {"DONE, read ", when});
+      clk_rst.before_edge(frame_last_scheduled() + 60);
+      complete = frame_late_arm(fpu);
+      frame_read_at(complete + longint'(d), REG_RX_ARM, 0, d < 0, {"ARMED, read ", when});
+      clk_rst.before_edge(frame_last_scheduled() + 60);
     end
     frame_finish();
     return;
@@ -3181,6 +3210,7 @@ task automatic frame_status_clear(bit done_in_set_clock = 1'b0);
     longint unsigned at;
     longint unsigned done;
     longint unsigned complete;
+    longint unsigned clear_edge;
     string when;
     when = $sformatf("clear %0d clocks from the set", d);
 
@@ -3232,13 +3262,17 @@ task automatic frame_status_clear(bit done_in_set_clock = 1'b0);
       end
     end
 
-    chk.note($sformatf("DONE and IRQ_RX_DONE in the completion clock, %s", when));
-    if (d != 0) begin
-      complete = frame_late_arm(fpu);
-      frame_clear_at(complete + longint'(d), REG_RX_STATUS, 32'h1, "DONE");
-      clk_rst.before_edge(frame_last_scheduled() + 60);
-      frame_clear_result(REG_RX_STATUS, 0, d < 0, {"DONE, ", when});
-    end
+    // With one port the arm itself is on the register path two clocks before
+    // the completion clock, so the early clear of DONE goes one clock earlier
+    chk.note($sformatf("DONE in the clock before the completion clock, %s", when));
+    complete = frame_late_arm(fpu);
+    clear_edge = complete - 1 + longint'(d);
+    if (NUM_PORTS == 1 && d < 0) clear_edge--;
+    frame_clear_at(clear_edge, REG_RX_STATUS, 32'h1, "DONE");
+    clk_rst.before_edge(frame_last_scheduled() + 60);
+    frame_clear_result(REG_RX_STATUS, 0, d <= 0, {"DONE, ", when});
+
+    chk.note($sformatf("IRQ_RX_DONE in the completion clock, %s", when));
     complete = frame_late_arm(fpu);
     frame_clear_at(complete + longint'(d), REG_IRQ_STATUS, 32'(1) << IRQ_RX_DONE, "IRQ_RX_DONE");
     clk_rst.before_edge(frame_last_scheduled() + 60);

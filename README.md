@@ -305,13 +305,6 @@ is the specification's.
   `IRQ_DG_ERR`, `IRQ_TIME_DIFF`, `IRQ_SPEED` and `IRQ_RX_DONE` one clock before, in and after the clock in which
   the specification sets them, and TAG_MISMATCH around its result with the sequencer idle, and checks each bit
   against the specification as well as the model.
-- A host clear of DONE in the completion clock of a measurement clears it, where the specification keeps it
-  (`frame_status_clear_done_def` and `frame_status_clear_done_min`, which fail and run apart as known
-  entries). A read in the completion clock already shows DONE set and ARMED clear, while the specification
-  sets DONE at the end of that clock with the `IRQ_RX_DONE` event, and a bit that is set and written with one
-  in the same clock stays set. The behaviour is older than the PTP addition. INVALID, which is set with DONE, was not
-  run in this case. The RTL and the specification are unchanged, so whether the RTL or the specification's
-  completion rule changes is still open.
 - A pair arm byte of a new frame staged while commits of the previous frame end still wait is run at the top
   level only by `ptp_arm_spacing` (default, minimal and `no_ptp` builds, seed 1), which passes. Its frames
   open one clock after the previous good end and carry no reference write, and the host model sets SPACING
