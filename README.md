@@ -297,21 +297,14 @@ is the specification's.
 
 - The reference model decides a host clear of `RX_STATUS`, `DG_STATUS` or `IRQ_STATUS` by the clock in which the
   specification sets each sticky bit, so a clear before that clock leaves the bit set. Where that clock follows
-  a port conversion (DONE, INVALID, TAG_MISMATCH and `IRQ_RX_DONE`, which depend on the sequencer's schedule) or
-  the specification gives none (OVERRUN), the model knows it only within the job margin. A clear inside the
+  a port conversion (DONE, INVALID, TAG_MISMATCH and `IRQ_RX_DONE`, which depend on the sequencer's schedule),
+  the model knows it only within the job margin, and it keeps OVERRUN within that margin too. A clear inside the
   margin leaves the bit to the next settled host read, which the model takes as it finds it. Of the listed runs
   only `ring_random`, which clears at random clocks, does this by chance, at most four times a run.
   `frame_status_clear_*` clears BAD_FRAME, CODE_RANGE, SPEED_CHANGED, DONE and the interrupt bits of
   `IRQ_DG_ERR`, `IRQ_TIME_DIFF`, `IRQ_SPEED` and `IRQ_RX_DONE` one clock before, in and after the clock in which
   the specification sets them, and TAG_MISMATCH around its result with the sequencer idle, and checks each bit
   against the specification as well as the model.
-- A host clear of DONE in the completion clock of a measurement clears it, where the specification keeps it
-  (`frame_status_clear_done_def` and `frame_status_clear_done_min`, which fail and run apart as known
-  entries). A read in the completion clock already shows DONE set and ARMED clear, while the specification
-  sets DONE at the end of that clock with the `IRQ_RX_DONE` event, and a bit that is set and written with one
-  in the same clock stays set. The behaviour is older than the PTP addition. INVALID, which is set with DONE, was not
-  run in this case. The RTL and the specification are unchanged, so whether the RTL or the specification's
-  completion rule changes is still open.
 - A pair arm byte of a new frame staged while commits of the previous frame end still wait is run at the top
   level only by `ptp_arm_spacing` (default, minimal and `no_ptp` builds, seed 1), which passes. Its frames
   open one clock after the previous good end and carry no reference write, and the host model sets SPACING
@@ -351,8 +344,6 @@ is the specification's.
   armed only after the old fall and comes late, and the SYNC1 assertions of the channel fire in the SYNC unit
   testbench. The specification gives no rule for this case, no refused configuration prevents it, and the RTL
   is unchanged. The SYNC proofs exclude it (a load only while no pulse is high, falling or rising).
-- The specification does not say what a deactivation in the clock of the last result of a check does. The
-  RTL lets that result act, so a late target sets LATE0 or LATE1 as the output stops.
 - Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,995 against 1,700),
   the port latches (920 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
