@@ -141,6 +141,8 @@ module odc_sync
   logic                       start1;
   logic                       stop1;
   logic                       end1;
+  logic                       take_base1;
+  logic                       base_held_r;
   logic                       first1_r;
 
   // Channel signals
@@ -309,10 +311,17 @@ module odc_sync
   assign start0 = activate & check_ok;
   assign start1 = SYNC1_EN & start0 & ctrl_act1;
   assign stop0 = deactivate | (late1 & first1_r);
+
+  // Every write of SYNC_CTRL while SYNC0 is off ends a leftover single-shot
+  // SYNC1, so a reactivation with ACT1 stops and loads it in one clock
   assign stop1 = deactivate | disable1 | late1 |
-                 (sync1_on_r & ~run0 & ~base_valid_r & idle1 & ~activate);
+                 (sync1_on_r & ~run0 & (wr_ctrl | (~base_valid_r & idle1)));
   assign end1 = stop1 | late0;
-  assign load1 = start1 | (SYNC1_EN & sync1_on_r & base_valid_r & free1 & ~end1 & ~i_step);
+
+  // A base load that a step holds back goes ahead in the next clock as the
+  // check that the step requested
+  assign take_base1 = SYNC1_EN & sync1_on_r & base_valid_r & free1 & ~end1;
+  assign load1 = start1 | (take_base1 & ~i_step);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +332,7 @@ module odc_sync
       restart_r    <= 1'b0;
       index_r      <= '0;
       base_valid_r <= 1'b0;
+      base_held_r  <= 1'b0;
     end else begin
       // Update pending until the next SYNC0 edge
       if (edge0 || deactivate || late0 || activate) begin
@@ -366,6 +376,7 @@ module odc_sync
       end else if (load1 || end1 || activate) begin
         base_valid_r <= 1'b0;
       end
+      base_held_r <= take_base1 & i_step;
     end
   end
 
@@ -413,6 +424,7 @@ module odc_sync
       .i_load           (start0),
       .i_load_target    (start_r),
       .i_load_adv       (1'b0),
+      .i_load_step      (1'b0),
       .i_stop           (stop0),
       .i_stop_keep_check(1'b0),
       .i_discard        (start0),
@@ -453,6 +465,7 @@ module odc_sync
         .i_load           (load1),
         .i_load_target    (activate ? start_r : base_r),
         .i_load_adv       (1'b1),
+        .i_load_step      (base_held_r & ~activate),
         .i_stop           (stop1),
         .i_stop_keep_check(late0 & ~stop1),
         .i_discard        (start0),
@@ -586,6 +599,16 @@ module odc_sync
 
   a_one_pending_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_update |-> edge0 && run0);
+
+  // A write of SYNC_CTRL while SYNC0 is off leaves SYNC1 low from the next
+  // clock with code 0, also when it activates SYNC1 again
+  a_write_drops_leftover_sync1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_ctrl && !run0 |=> !o_sync1 && (o_sync1_fine == '0));
+
+  a_held_base_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    base_held_r && !end1 && !i_step |-> load1 && !start1);
   // verilator coverage_on
 `endif
 

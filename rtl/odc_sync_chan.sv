@@ -15,6 +15,7 @@ module odc_sync_chan
     input  logic                    i_load,
     input  logic      [   NS_W-1:0] i_load_target,
     input  logic                    i_load_adv,
+    input  logic                    i_load_step,
     input  logic                    i_stop,
     input  logic                    i_stop_keep_check,
     input  logic                    i_discard,
@@ -306,7 +307,8 @@ module odc_sync_chan
       end
     end
     if (ack_drop) begin
-      high_nxt = 1'b0;
+      fall_armed_nxt = 1'b0;
+      high_nxt       = 1'b0;
     end
 
     // Raise a pending request and take the time with it
@@ -372,9 +374,10 @@ module odc_sync_chan
       end
     end
 
-    // Load a new target and check it
+    // Load a new target and check it. A load that a step held back keeps
+    // the check of that step.
     if (i_load) begin
-      step_check_nxt = 1'b0;
+      step_check_nxt = i_load_step;
       report_nxt     = 1'b0;
       run_nxt        = 1'b1;
       target_nxt     = i_load_target;
@@ -471,7 +474,7 @@ module odc_sync_chan
     ) u_place (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_clear(i_load & ~run_r),
+        .i_clear(i_discard),
         .i_valid(stage_valid_r & ~kill),
         .i_fall (stage_fall_r),
         .i_pos  (stage_pos_r),
@@ -730,6 +733,11 @@ module odc_sync_chan
 
   a_single_armed_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((tgt_r == TGT_ARMED) && fall_armed_r));
+
+  // An activation ends the pulse of the earlier one, so no fall is armed in
+  // acknowledged mode
+  a_no_fall_in_ack_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_mode |-> !fall_armed_r);
 
   always @(posedge i_clk) begin
     if (i_rst_n && res_mine && (i_res.sel != SEL_SYNC_REMAIN)) begin
