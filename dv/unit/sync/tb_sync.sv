@@ -444,11 +444,12 @@ module tb_sync;
 
   // Steering for directed tests. With steer_on every request is granted at
   // once, a job of a source in quick_job returns its results one, two and
-  // three clocks after the grant, and no SYNC1 result issues before clock
-  // hold1_until. The grant clock and operands of each source's last job are
-  // kept.
+  // three clocks after the grant, and no SYNC0 (SYNC1) result issues before
+  // clock hold0_until (hold1_until). The grant clock and operands of each
+  // source's last job are kept.
   bit        steer_on = 1'b0;
   bit        quick_job       [2] = '{0, 0};
+  longint    hold0_until = 0;
   longint    hold1_until = 0;
   longint    gnt_clock       [2] = '{-1, -1};
   seq_opnd_t gnt_opnd        [2];
@@ -582,7 +583,8 @@ module tb_sync;
       end
       // Issue one result per clock, oldest first
       for (int i = 0; i < res_q.size(); i++) begin
-        if (res_q[i].at <= cycle && !(steer_on && res_q[i].job == 1 && cycle < hold1_until)) begin
+        if (res_q[i].at <= cycle &&
+            !(steer_on && cycle < ((res_q[i].job == 1) ? hold1_until : hold0_until))) begin
           seq_res.valid <= 1'b1;
           seq_res.job   <= (res_q[i].job == 0) ? JOB_SYNC0 : JOB_SYNC1;
           seq_res.sel   <= 2'(res_q[i].sel);
@@ -773,6 +775,41 @@ module tb_sync;
     end
     sync1_last = sync1;
     time_last  = time_now;
+  end
+
+  // Output changes of both outputs, kept while edge_log_on is set, each with
+  // the clock in which it is seen and its time as above
+  typedef struct {
+    bit     level;
+    longint clock;
+    int     code;
+    t96_t   at;
+  } edge_t;
+
+  bit    edge_log_on = 1'b0;
+  edge_t edges0  [$];
+  edge_t edges1  [$];
+  t96_t  log_time_prev;
+  logic  log_sync0_prev = 1'b0;
+  logic  log_sync1_prev = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Check that a fine code comes only with a change of its output
+      if (sync0_fine != 4'h0 && sync0 === log_sync0_prev)
+        fail($sformatf("SYNC0: code %0d in a clock without an edge", sync0_fine));
+      if (sync1_fine != 4'h0 && sync1 === log_sync1_prev)
+        fail($sformatf("SYNC1: code %0d in a clock without an edge", sync1_fine));
+      if (edge_log_on && sync0 !== log_sync0_prev)
+        edges0.push_back('{sync0, cycle, int'(sync0_fine),
+                         log_time_prev + t96_t'(STEP * sync0_fine) * UNIT});
+      if (edge_log_on && sync1 !== log_sync1_prev)
+        edges1.push_back('{sync1, cycle, int'(sync1_fine),
+                         log_time_prev + t96_t'(STEP * sync1_fine) * UNIT});
+    end
+    log_sync0_prev = sync0;
+    log_sync1_prev = sync1;
+    log_time_prev  = time_now;
   end
 
   //--------------------------------------------------------------------------
@@ -2064,6 +2101,453 @@ module tb_sync;
     end_test("sync1_width_at_base", e);
   endtask
 
+  // An expected output change: at a target time, within one fine step or,
+  // without fine codes, up to one clock after it, or else in a given clock
+  // with code 0
+  typedef struct {
+    bit     level;
+    bit     in_clock;
+    longint value;
+  } edge_exp_t;
+
+  function automatic edge_exp_t edge_at(bit level, longint target_ns);
+    return '{level, 1'b0, target_ns};
+  endfunction
+
+  function automatic edge_exp_t edge_in(bit level, longint k);
+    return '{level, 1'b1, k};
+  endfunction
+
+  // Compare the logged changes of one output with the expected ones
+  function automatic void check_edges(string label, string name, edge_t got[$], edge_exp_t want[$]);
+    int n;
+    checks++;
+    if (got.size() != want.size()) begin
+      fail($sformatf("%s: %s made %0d changes, not %0d", label, name, got.size(), want.size()));
+      foreach (got[i]) begin
+        longint at_units;
+        at_units = units_from(got[i].at, 0);
+        $display("[%0d] %s: %s change %0d to %0d in clock %0d, code %0d, at %0d units", cycle,
+                 label, name, i, got[i].level, got[i].clock, got[i].code, at_units);
+      end
+    end
+    n = (got.size() < want.size()) ? got.size() : want.size();
+    for (int i = 0; i < n; i++) begin
+      checks++;
+      if (want[i].in_clock) begin
+        if (got[i].level != want[i].level || got[i].clock != want[i].value || got[i].code != 0)
+          fail($sformatf(
+               "%s: %s change %0d to %0d in clock %0d with code %0d, expected %0d in clock %0d with code 0",
+               label,
+               name,
+               i,
+               got[i].level,
+               got[i].clock,
+               got[i].code,
+               want[i].level,
+               want[i].value
+               ));
+      end else begin
+        longint err;
+        bit     near;
+        err  = units_from(got[i].at, want[i].value);
+        near = FINE_EN ? (err >= -STEP && err <= STEP) : (err >= 0 && err < 480);
+        if (got[i].level != want[i].level || !near)
+          fail($sformatf(
+               "%s: %s change %0d to %0d lies %0d units from %0d ns, expected a change to %0d",
+               label,
+               name,
+               i,
+               got[i].level,
+               err,
+               want[i].value,
+               want[i].level
+               ));
+      end
+    end
+  endfunction
+
+  // Read a register at the port and compare it under a mask
+  task automatic check_reg(string label, logic [11:0] addr, logic [31:0] mask, logic [31:0] want);
+    logic [31:0] data;
+    logic        hit;
+    reg_read(addr, data, hit);
+    check(
+        hit && (data & mask) == want, $sformatf(
+        "%s: register 0x%h reads 0x%h under mask 0x%h, expected 0x%h", label, addr, data, mask, want
+        ));
+  endtask
+
+  // Log the output changes from here on, in place of the reference
+  task automatic begin_edge_log();
+    ref_on = 1'b0;
+    edges0.delete();
+    edges1.delete();
+    edge_log_on = 1'b1;
+  endtask
+
+  task automatic end_edge_log();
+    reg_write(REG_SYNC_CTRL, 32'h0);
+    wait_cycles(60);
+    clear_status();
+    edge_log_on = 1'b0;
+    ref0.clear();
+    ref1.clear();
+    ref_on = 1'b1;
+  endtask
+
+  // A reactivation with ACT1 while a single-shot SYNC1 of the earlier
+  // activation is high (specification, SYNC generator, subsections Activation
+  // and SYNC1). The write ends the old pulse in its own clock, so SYNC1 is
+  // low with code 0 from the next clock, and SYNC1 starts again with the new
+  // first target 2,000 ns after the old falling target. It makes that one
+  // pulse and stops, after which ACT1 and SYNC_STATUS bit 1 read zero.
+  task automatic t_single_reactivate();
+    int e;
+    longint start1_ns;
+    longint start2_ns;
+    longint a1;
+    longint a2;
+    t96_t t_on;
+    edge_exp_t want0[$];
+    edge_exp_t want1[$];
+
+    begin_test("single_reactivate", e);
+    begin_edge_log();
+    clear_status();
+
+    // Single shot, SYNC1 high from start + 2,500 to start + 7,500
+    start1_ns = now_ns() + 2000;
+    configure(start1_ns, 200_000, 5000, 2500, 1);
+    write_on_path(REG_SYNC_CTRL, 32'h7, a1, t_on);
+    wait_ns(start1_ns + 5500 - now_ns());
+    check(sync1 && !sync0, "SYNC1 high after SYNC0 has stopped");
+
+    // Activate again while that pulse is high
+    start2_ns = now_ns() + 1000;
+    configure(start2_ns, 4000, 100, 3000, 1);
+    write_on_path(REG_SYNC_CTRL, 32'h7, a2, t_on);
+    $display("[%0d] single_reactivate: old SYNC1 fall at %0d ns, new SYNC1 target %0d ns", cycle,
+             start1_ns + 7500, start2_ns + 3000);
+    wait_ns(start2_ns + 3100 + 4000 - now_ns());
+
+    want0.push_back(edge_at(1, start1_ns));
+    want0.push_back(edge_at(0, start1_ns + 5000));
+    want0.push_back(edge_at(1, start2_ns));
+    want0.push_back(edge_at(0, start2_ns + 100));
+    want1.push_back(edge_at(1, start1_ns + 2500));
+    want1.push_back(edge_in(0, a2 + 1));
+    want1.push_back(edge_at(1, start2_ns + 3000));
+    want1.push_back(edge_at(0, start2_ns + 3100));
+    check_edges("single_reactivate", "SYNC0", edges0, want0);
+    check_edges("single_reactivate", "SYNC1", edges1, want1);
+    check_reg("single_reactivate", REG_SYNC_STATUS, 32'hFFFF_FFFF, 32'h0);
+    check_reg("single_reactivate", REG_SYNC_CTRL, 32'hFFFF_FFFF, 32'h4);
+    check_reg("single_reactivate", REG_SYNC1_NEXT_LO, 32'hFFFF_FFFF, 32'(start2_ns + 3000));
+    end_edge_log();
+    end_test("single_reactivate", e);
+  endtask
+
+  // A cyclic reactivation whose first SYNC1 target lies inside the old
+  // single-shot SYNC1 pulse (specification, SYNC generator, subsections SYNC1
+  // and Requests that meet). The old pulse ends at the write, and every SYNC1
+  // rise of the new activation, the first included, lies within one fine
+  // step of its target.
+  task automatic t_sync1_inside_old_pulse();
+    int e;
+    longint start1_ns;
+    longint start2_ns;
+    longint a1;
+    longint a2;
+    t96_t t_on;
+    edge_exp_t want0[$];
+    edge_exp_t want1[$];
+
+    begin_test("sync1_inside_old_pulse", e);
+    begin_edge_log();
+    clear_status();
+
+    // Single shot, SYNC0 high for 100 us, SYNC1 from start + 3,000 to start + 103,000
+    start1_ns = now_ns() + 2000;
+    configure(start1_ns, 200_000, 100_000, 3000, 1);
+    write_on_path(REG_SYNC_CTRL, 32'h7, a1, t_on);
+    wait_ns(start1_ns + 100_200 - now_ns());
+    check(sync1 && !sync0, "SYNC1 high after SYNC0 has stopped");
+
+    // Cyclic with both outputs, the first SYNC1 target at the start
+    start2_ns = now_ns() + 1061;
+    configure(start2_ns, 3000, 200, 0, 1);
+    write_on_path(REG_SYNC_CTRL, 32'h3, a2, t_on);
+    $display("[%0d] sync1_inside_old_pulse: new SYNC1 target %0d ns, old fall %0d ns", cycle,
+             start2_ns, start1_ns + 103_000);
+    wait_ns(start2_ns + 2 * 3000 + 1000 - now_ns());
+
+    want0.push_back(edge_at(1, start1_ns));
+    want0.push_back(edge_at(0, start1_ns + 100_000));
+    want1.push_back(edge_at(1, start1_ns + 3000));
+    want1.push_back(edge_in(0, a2 + 1));
+    for (int n = 0; n < 3; n++) begin
+      want0.push_back(edge_at(1, start2_ns + n * 3000));
+      want0.push_back(edge_at(0, start2_ns + n * 3000 + 200));
+      want1.push_back(edge_at(1, start2_ns + n * 3000));
+      want1.push_back(edge_at(0, start2_ns + n * 3000 + 200));
+    end
+    check_edges("sync1_inside_old_pulse", "SYNC0", edges0, want0);
+    check_edges("sync1_inside_old_pulse", "SYNC1", edges1, want1);
+    check_reg("sync1_inside_old_pulse", REG_SYNC_STATUS, 32'hFFFF_FFFF, 32'h3);
+    check_reg("sync1_inside_old_pulse", REG_SYNC_CTRL, 32'hFFFF_FFFF, 32'h3);
+    end_edge_log();
+    end_test("sync1_inside_old_pulse", e);
+  endtask
+
+  // Writes of SYNC_CTRL with ACT0 clear while a single-shot SYNC1 outlives
+  // SYNC0 (specification, SYNC generator, subsection Activation). Each one
+  // deactivates SYNC1 whatever it writes: a waiting SYNC1 makes no pulse,
+  // and one in its pulse is low with code 0 from the clock after the write.
+  // ACT0 and ACT1 then read zero and MODE reads the value written.
+  task automatic t_act0_clear_leftover();
+    int e;
+    longint start_ns;
+    longint a1;
+    longint a2;
+    t96_t t_on;
+    logic [31:0] value;
+    bit in_pulse;
+    string label;
+    edge_exp_t want0[$];
+    edge_exp_t want1[$];
+
+    begin_test("act0_clear_leftover", e);
+    for (int run = 0; run < 4; run++) begin
+      value = (run == 1) ? 32'h6 : (run == 2) ? 32'hA : 32'h2;
+      in_pulse = (run == 3);
+      label = $sformatf("act0_clear_leftover 0x%0h %s", value, in_pulse ? "in pulse" : "waiting");
+      $display("[%0d] %s", cycle, label);
+      begin_edge_log();
+      clear_status();
+      want0.delete();
+      want1.delete();
+
+      // Single shot, SYNC0 from start to start + 3,000, SYNC1 from start + 6,000
+      start_ns = now_ns() + 2000;
+      configure(start_ns, 100_000, 3000, 6000, 1);
+      write_on_path(REG_SYNC_CTRL, 32'h7, a1, t_on);
+      wait_ns(start_ns + (in_pulse ? 7000 : 3400) - now_ns());
+      check(!sync0 && sync1 == in_pulse, $sformatf(
+            "%s: SYNC0 stopped, SYNC1 %s", label, in_pulse ? "high" : "waiting"));
+      check_reg(label, REG_SYNC_STATUS, 32'h3, 32'h2);
+
+      write_on_path(REG_SYNC_CTRL, value, a2, t_on);
+      wait_ns(start_ns + 6000 + 3000 + 1000 - now_ns());
+
+      want0.push_back(edge_at(1, start_ns));
+      want0.push_back(edge_at(0, start_ns + 3000));
+      if (in_pulse) begin
+        want1.push_back(edge_at(1, start_ns + 6000));
+        want1.push_back(edge_in(0, a2 + 1));
+      end
+      check_edges(label, "SYNC0", edges0, want0);
+      check_edges(label, "SYNC1", edges1, want1);
+      check_reg(label, REG_SYNC_STATUS, 32'hFFFF_FFFF, 32'h0);
+      check_reg(label, REG_SYNC_CTRL, 32'hFFFF_FFFF, value & 32'hC);
+      end_edge_log();
+    end
+    end_test("act0_clear_leftover", e);
+  endtask
+
+  // An acknowledged reactivation with ACT1 while a single-shot SYNC1 of the
+  // earlier activation is high, followed by ACK1 (specification, SYNC
+  // generator, subsections Activation, SYNC1 and Modes). The write ends the
+  // old pulse, so the ACK1 finds SYNC1 low and is ignored, and nothing
+  // happens at the old falling target. The new pulses rise at their targets
+  // and fall in the clock after each acknowledge.
+  task automatic t_ack_reactivate();
+    int e;
+    longint start1_ns;
+    longint start2_ns;
+    longint a1;
+    longint a2;
+    longint c_ack1;
+    longint c_ack2;
+    longint c_ack3;
+    t96_t t_on;
+    edge_exp_t want0[$];
+    edge_exp_t want1[$];
+
+    begin_test("ack_reactivate", e);
+    begin_edge_log();
+    clear_status();
+
+    // Single shot, SYNC1 high from start + 2,500 to start + 7,500
+    start1_ns = now_ns() + 2000;
+    configure(start1_ns, 200_000, 5000, 2500, 1);
+    write_on_path(REG_SYNC_CTRL, 32'h7, a1, t_on);
+    wait_ns(start1_ns + 5500 - now_ns());
+    check(sync1 && !sync0, "SYNC1 high after SYNC0 has stopped");
+
+    // Acknowledged with both outputs, then ACK1
+    start2_ns = now_ns() + 1000;
+    configure(start2_ns, 4000, 100, 3000, 1);
+    write_on_path(REG_SYNC_CTRL, 32'hB, a2, t_on);
+    write_on_path(REG_SYNC_CMD, 32'h4, c_ack1, t_on);
+    $display("[%0d] ack_reactivate: activation in clock %0d, ACK1 in clock %0d, old fall at %0d ns",
+             cycle, a2, c_ack1, start1_ns + 7500);
+
+    // Acknowledge the first two pulses of each output
+    wait_ns(start2_ns + 3500 - now_ns());
+    check(sync0 && sync1, "both outputs high before the acknowledge");
+    write_on_path(REG_SYNC_CMD, 32'h6, c_ack2, t_on);
+    wait_ns(start2_ns + 7500 - now_ns());
+    check(sync0 && sync1, "both outputs high before the second acknowledge");
+    write_on_path(REG_SYNC_CMD, 32'h6, c_ack3, t_on);
+    wait_cycles(10);
+
+    want0.push_back(edge_at(1, start1_ns));
+    want0.push_back(edge_at(0, start1_ns + 5000));
+    want0.push_back(edge_at(1, start2_ns));
+    want0.push_back(edge_in(0, c_ack2 + 1));
+    want0.push_back(edge_at(1, start2_ns + 4000));
+    want0.push_back(edge_in(0, c_ack3 + 1));
+    want1.push_back(edge_at(1, start1_ns + 2500));
+    want1.push_back(edge_in(0, a2 + 1));
+    want1.push_back(edge_at(1, start2_ns + 3000));
+    want1.push_back(edge_in(0, c_ack2 + 1));
+    want1.push_back(edge_at(1, start2_ns + 7000));
+    want1.push_back(edge_in(0, c_ack3 + 1));
+    check_edges("ack_reactivate", "SYNC0", edges0, want0);
+    check_edges("ack_reactivate", "SYNC1", edges1, want1);
+    check_reg("ack_reactivate", REG_SYNC_STATUS, 32'hFFFF_FFFF, 32'h3);
+    check_reg("ack_reactivate", REG_SYNC_CTRL, 32'hFFFF_FFFF, 32'hB);
+    end_edge_log();
+    end_test("ack_reactivate", e);
+  endtask
+
+  // A forward step that passes both pending targets, with its strobe in
+  // every clock from 4 before to 10 after the compare hit of a SYNC1 rise,
+  // cyclic and acknowledged (specification, SYNC generator, subsections Edge
+  // timing and Steps). Each output checks its pending target from the new
+  // time, the next one after a rise whose compare has hit, so every strobe
+  // sets LATE0 and LATE1 and stops both outputs. A rise that reached the
+  // output before the strobe clock falls at its end with code 0, and one
+  // that would come in the strobe clock or later is dropped. The stand-in
+  // holds the results of one output after the strobe, so that each check
+  // ends first in one half of the runs.
+  task automatic t_step_after_sync1_hit();
+    localparam longint CYCLE_NS = 3000;
+    localparam longint SHIFT_NS = 700;
+    localparam longint STEP_NS = 20_000;
+    int e;
+    int mode;
+    longint start_ns;
+    longint target1_ns;
+    longint a1;
+    longint c_ack;
+    longint hit_k;
+    longint strobe_k;
+    longint k;
+    longint pos;
+    bit last_point;
+    bit rise_kept;
+    t96_t t_on;
+    t96_t t_k;
+    t96_t tick;
+    string label;
+    edge_exp_t want0[$];
+    edge_exp_t want1[$];
+
+    begin_test("step_after_sync1_hit", e);
+    tick = t96_t'({1'b1, 32'hE000_0000});
+    for (int run = 0; run < 60; run++) begin
+      int offset;
+      bit sync1_first;
+      mode = (run % 30 < 15) ? MODE_CYCLIC : MODE_ACK;
+      offset = (run % 15) - 4;
+      sync1_first = (run >= 30);
+      label = $sformatf(
+          "step_after_sync1_hit %s, strobe at hit %0d, %s check ends first",
+          (mode == MODE_ACK) ? "acknowledged" : "cyclic",
+          offset,
+          sync1_first ? "SYNC1" : "SYNC0"
+      );
+
+      // Steer the stand-in once it is idle
+      while (job_busy[0] || job_busy[1] || seq_req != 0) @(negedge clk);
+      steer_on     = 1'b1;
+      quick_job[0] = 1'b1;
+      quick_job[1] = 1'b1;
+      hold0_until  = 0;
+      hold1_until  = 0;
+      begin_edge_log();
+      clear_status();
+      want0.delete();
+      want1.delete();
+      check(trim == 0, "the hit clock is predicted from the nominal tick");
+
+      start_ns = now_ns() + 2000;
+      configure(start_ns, CYCLE_NS, 100, SHIFT_NS, 1);
+      write_on_path(REG_SYNC_CTRL, {28'h0, 2'(mode), 2'b11}, a1, t_on);
+      want0.push_back(edge_at(1, start_ns));
+      want1.push_back(edge_at(1, start_ns + SHIFT_NS));
+      if (mode == MODE_ACK) begin
+        wait_ns(start_ns + 1200 - now_ns());
+        write_on_path(REG_SYNC_CMD, 32'h6, c_ack, t_on);
+        want0.push_back(edge_in(0, c_ack + 1));
+        want1.push_back(edge_in(0, c_ack + 1));
+      end else begin
+        want0.push_back(edge_at(0, start_ns + 100));
+        want1.push_back(edge_at(0, start_ns + SHIFT_NS + 100));
+      end
+      want0.push_back(edge_at(1, start_ns + CYCLE_NS));
+      if (mode != MODE_ACK) want0.push_back(edge_at(0, start_ns + CYCLE_NS + 100));
+
+      // Find the compare hit of the second SYNC1 rise from the time model
+      target1_ns = start_ns + CYCLE_NS + SHIFT_NS;
+      wait_ns(target1_ns - 300 - now_ns());
+      @(negedge clk);
+      k   = cycle;
+      t_k = time_now;
+      while (FINE_EN ? (t_k <= (t96_t'(target1_ns) << 32) - t96_t'(960) * UNIT) :
+                       (t_k < (t96_t'(target1_ns) << 32))) begin
+        t_k += tick;
+        k++;
+      end
+      hit_k = k;
+      pos = longint'(((t96_t'(target1_ns) << 32) - t_k) >> 24) - 450;
+      last_point = FINE_EN && (pos / 30 == 16);
+      $display("[%0d] %s: hit in clock %0d", cycle, label, hit_k);
+
+      // Land the strobe, and hold the results of the other output for a while
+      strobe_k = hit_k + offset;
+      while (cycle < strobe_k - 1) @(negedge clk);
+      if (sync1_first) hold0_until = strobe_k + 30;
+      else hold1_until = strobe_k + 30;
+      @(posedge clk);
+      step_time(STEP_NS);
+      @(negedge clk);
+      check(time_step && cycle == strobe_k, $sformatf(
+            "%s: strobe in clock %0d, planned %0d", label, cycle, strobe_k));
+      wait_cycles(200);
+
+      // The rise leaves the compare at E(k+1), or at E(k+2) on the last grid
+      // point, and at E(k) without fine codes
+      rise_kept = FINE_EN ? (strobe_k >= hit_k + (last_point ? 3 : 2)) : (strobe_k >= hit_k + 1);
+      if (mode == MODE_ACK) want0.push_back(edge_in(0, strobe_k + 1));
+      if (rise_kept) begin
+        want1.push_back(edge_at(1, target1_ns));
+        want1.push_back(edge_in(0, strobe_k + 1));
+      end
+      check_edges(label, "SYNC0", edges0, want0);
+      check_edges(label, "SYNC1", edges1, want1);
+      check_reg(label, REG_SYNC_STATUS, 32'hFFFF_FFFF, 32'h0C00);
+      check_reg(label, REG_SYNC_CTRL, 32'h3, 32'h0);
+      end_edge_log();
+      steer_on     = 1'b0;
+      quick_job[0] = 1'b0;
+      quick_job[1] = 1'b0;
+    end
+    end_test("step_after_sync1_hit", e);
+  endtask
+
   // Report the operand hold check of the stand-in, which must have compared
   // the operands of some jobs of each source that ran
   task automatic t_operands_held();
@@ -2093,6 +2577,11 @@ module tb_sync;
       else if (only_test == "load_while_reported" && SYNC1_EN) t_load_while_reported();
       else if (only_test == "activate_at_old_result" && SYNC1_EN) t_activate_at_old_result();
       else if (only_test == "sync1_width_at_base" && SYNC1_EN) t_sync1_width_at_base();
+      else if (only_test == "single_reactivate" && SYNC1_EN) t_single_reactivate();
+      else if (only_test == "sync1_inside_old_pulse" && SYNC1_EN) t_sync1_inside_old_pulse();
+      else if (only_test == "act0_clear_leftover" && SYNC1_EN) t_act0_clear_leftover();
+      else if (only_test == "ack_reactivate" && SYNC1_EN) t_ack_reactivate();
+      else if (only_test == "step_after_sync1_hit" && SYNC1_EN) t_step_after_sync1_hit();
       else begin
         failed++;
         $display("unknown test %s, or not built", only_test);
