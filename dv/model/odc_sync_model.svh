@@ -838,6 +838,10 @@ class odc_sync_model;
     act0 = value[0];
     act1 = value[1] && sync1_en;
     mode_stored = value[3:2];
+
+    // Stop a single-shot SYNC1 left running after SYNC0, whatever the write holds
+    if (!running[0] && running[1]) deactivate(1, edge_num);
+
     if (!act0) begin
       if (running[0]) begin
         deactivate(0, edge_num);
@@ -871,18 +875,13 @@ class odc_sync_model;
       sync1_bases.delete();
       base_shown.delete();
       sync1_pending = 1'b0;
-      // SYNC1 still running from a single-shot activation is not started
-      // again: it keeps its errors, finishes a pulse in progress and drops a
-      // target that has not risen yet
       for (int n = 0; n < 2; n++) begin
-        if (n == 1 && running[1]) continue;
         err_rise[n] = 0;
         err_fall[n] = 0;
       end
 
-      if (running[1]) mark_inexact("activation while SYNC1 runs");
       running[0] = 1'b1;
-      if (!running[1] || phase[1] != WAIT_FALL) phase[1] = IDLE;
+      phase[1] = IDLE;
       running[1] = act1;
       next_reg[0] = start_shadow;
       act_check_end = edge_num + 2 + SEQ_BUDGET;
