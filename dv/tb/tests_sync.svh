@@ -2160,6 +2160,428 @@ task automatic sync_activate_at_old_result();
   sync_finish("activation at an old result");
 endtask
 
+// Fine codes shown in a clock in which their output does not change, counted
+// in every low phase. Module scope, because Verilator refuses a forked write
+// of a task's own variables.
+int unsigned     sync_stray_codes[2];
+longint unsigned sync_stray_first[2];
+logic            sync_code_level[2];
+process          sync_code_sampler;
+
+task automatic sync_watch_codes();
+  if (sync_code_sampler != null) return;
+  fork
+    begin
+      sync_code_sampler = process::self();
+      forever begin
+        @(negedge tb_if.clk);
+        if (tb_if.sync0_fine !== 4'd0 && tb_if.sync0 === sync_code_level[0]) begin
+          if (sync_stray_codes[0] == 0) sync_stray_first[0] = tb_if.cycle;
+          sync_stray_codes[0]++;
+        end
+        if (tb_if.sync1_fine !== 4'd0 && tb_if.sync1 === sync_code_level[1]) begin
+          if (sync_stray_codes[1] == 0) sync_stray_first[1] = tb_if.cycle;
+          sync_stray_codes[1]++;
+        end
+        sync_code_level[0] = tb_if.sync0;
+        sync_code_level[1] = tb_if.sync1;
+      end
+    end
+  join_none
+  wait (sync_code_sampler != null);
+endtask
+
+function automatic void sync_check_codes(string what);
+  for (int n = 0; n < 2; n++) begin
+    chk.check(sync_stray_codes[n] == 0,
+              $sformatf("%s: SYNC%0d fine code without an output change in %0d clocks, first after edge %0d",
+                        what, n, sync_stray_codes[n], sync_stray_first[n]));
+    sync_stray_codes[n] = 0;
+  end
+endfunction
+
+// Compare hit clock of a target, from subsection Edge timing: the first clock
+// whose time is past X - 3.75 ns with fine codes, or at least X without them
+function automatic longint unsigned sync_hit_clock(logic [63:0] target, longint unsigned from_edge);
+  logic [95:0] x;
+  x = {target, 32'h0};
+  if (FINE_EN) return sync_time.first_at_least(x - (96'd960 << 24) + 96'd1, from_edge);
+  return sync_time.first_at_least(x, from_edge);
+endfunction
+
+// SYNC1 after a SYNC_CTRL write on the path in clock write_edge, from the
+// recorded changes alone: a pulse in progress falls at the end of that clock
+// with code 0, then one pulse follows per target. A rise lies within one fine
+// step of its target. A fall does too, or lies at the end of the clock of its
+// acknowledge with code 0 where ack_edges gives that clock.
+function automatic void sync1_check_after(string what, longint unsigned write_edge,
+                                          logic [63:0] targets[$], logic [31:0] width,
+                                          longint unsigned ack_edges[$] = {});
+  odc_sync_edge_t after[$];
+  bit             high;
+  high = 1'b0;
+  foreach (sync_rec.edges[1][i]) begin
+    if (sync_rec.edges[1][i].edge_num < write_edge) high = sync_rec.edges[1][i].level;
+    else after.push_back(sync_rec.edges[1][i]);
+  end
+
+  // Pulse in progress
+  if (high) begin
+    chk.check(after.size() != 0 && after[0].level == 1'b0 && after[0].edge_num == write_edge &&
+              after[0].fine == 4'd0,
+              $sformatf("%s: SYNC1 high in the write's clock %0d falls at its end with code 0 (next change %s)",
+                        what, write_edge, after.size() == 0 ? "none" :
+                        $sformatf("%s at edge %0d code %0d", after[0].level ? "rise" : "fall",
+                                  after[0].edge_num, after[0].fine)));
+    if (after.size() != 0 && after[0].level == 1'b0 && after[0].edge_num == write_edge)
+      void'(after.pop_front());
+  end
+
+  // Pulses of the new targets, paired only when the count matches
+  chk.check(after.size() == 2 * targets.size(),
+            $sformatf("%s: %0d SYNC1 changes after the write, expected %0d", what, after.size(),
+                      2 * targets.size()));
+  if (after.size() != 2 * targets.size()) return;
+  foreach (targets[k]) begin
+    chk.check(after[2*k].level == 1'b1 && after[2*k+1].level == 1'b0,
+              $sformatf("%s: SYNC1 pulse %0d rises and falls", what, k));
+    sync_check_placement(1, after[2*k], targets[k], what);
+    if (k < ack_edges.size())
+      chk.check(after[2*k+1].edge_num == ack_edges[k] && after[2*k+1].fine == 4'd0,
+                $sformatf("%s: SYNC1 pulse %0d falls at edge %0d code %0d, expected the acknowledge's edge %0d code 0",
+                          what, k, after[2*k+1].edge_num, after[2*k+1].fine, ack_edges[k]));
+    else
+      sync_check_placement(1, after[2*k+1], targets[k] + width, what);
+  end
+endfunction
+
+// SYNC_CTRL, SYNC_STATUS and both NEXT registers against values taken from
+// the specification; a NEXT value of zero is not checked
+task automatic sync1_expect_regs(string what, logic [31:0] control, logic [31:0] status,
+                                 logic [63:0] next0, logic [63:0] next1);
+  logic [31:0] data;
+  logic [63:0] next;
+  logic        err;
+  apb.read(REG_SYNC_CTRL, data, err);
+  chk.check_eq($sformatf("%s: SYNC_CTRL", what), data, control);
+  apb.read(REG_SYNC_STATUS, data, err);
+  chk.check_eq($sformatf("%s: SYNC_STATUS", what), data, status);
+  if (next0 != 0) begin
+    apb.read64(REG_SYNC0_NEXT_LO, next, err);
+    chk.check_eq($sformatf("%s: SYNC0_NEXT", what), next, next0);
+  end
+  if (next1 != 0) begin
+    apb.read64(REG_SYNC1_NEXT_LO, next, err);
+    chk.check_eq($sformatf("%s: SYNC1_NEXT", what), next, next1);
+  end
+endtask
+
+// A single-shot activation while the single-shot SYNC1 of the one before
+// still runs after SYNC0 has stopped. Round 0 is the case in which SYNC1 is
+// high at the write and the new target follows its old fall. Round 1 writes
+// while SYNC1 waits for its rise, round 2 shortly before the old fall, and
+// round 3 puts the new target inside the old pulse.
+task automatic sync1_single_again();
+  sync_begin(0);
+  sync_watch_codes();
+  for (int round = 0; round < 4; round++) begin
+    logic [63:0]     base;
+    logic [31:0]     first_width;
+    logic [63:0]     write_at;
+    logic [63:0]     start;
+    logic [31:0]     shift;
+    logic [63:0]     target;
+    longint unsigned write_edge;
+    string           what;
+    base = round == 0 ? 64'd0 : sync_now() + 64'd1000;
+    first_width = round == 1 || round == 3 ? 32'd1000 : 32'd5000;
+    case (round)
+      0: begin write_at = 7500; start = 8505; shift = 3000; end
+      1: begin write_at = 3600; start = 5000; shift = 3000; end
+      2: begin write_at = 9400; start = 10000; shift = 3000; end
+      default: begin write_at = 4800; start = 5300; shift = 0; end
+    endcase
+    target = base + start + shift;
+    what = $sformatf("single-shot again, round %0d", round);
+    chk.note($sformatf("round %0d: first pulse at %0d ns, second activation at %0d ns, new SYNC1 target %0d ns",
+                       round, base + 2000, base + write_at, target));
+
+    // Run both outputs once
+    sync_clear_status();
+    sync_configure(base + 2000, 200000, first_width, 2500, 1);
+    sync_activate(SYNC_SINGLE, 1'b1);
+
+    // Activate again after SYNC0 has stopped
+    sync_wait_until(base + write_at - 100);
+    sync_configure(base + start, 4000, 100, shift, 1);
+    sync_wait_until(base + write_at);
+    sync_activate(SYNC_SINGLE, 1'b1);
+    write_edge = apb.last.done_edge - 1;
+
+    // One pulse at the new target, then both outputs stop
+    sync_wait_until(target + 3500);
+    sync1_expect_regs(what, 32'h4, 32'h0, base + start, target);
+    sync1_check_after(what, write_edge, {target}, 100);
+    sync_check_codes(what);
+    sync_check_status(what, 1'b1, 1'b1);
+    sync_compare(what);
+  end
+  sync_check_irq("single-shot again");
+  sync_finish("single-shot again");
+endtask
+
+// A cyclic or acknowledged activation whose first SYNC1 target falls inside
+// the pulse of a single-shot SYNC1 that still runs. Round 0 runs the long
+// pulses of the first activation and the short cycle with a shift of 0. Round
+// 1 shifts SYNC1 by 500 ns with N = 2, and round 2 runs acknowledged.
+task automatic sync1_restart_in_pulse();
+  sync_begin(0);
+  sync_watch_codes();
+  for (int round = 0; round < 3; round++) begin
+    logic [63:0]     base;
+    logic [31:0]     first_width;
+    logic [63:0]     write_at;
+    logic [63:0]     start;
+    logic [31:0]     shift;
+    logic [31:0]     div;
+    logic [1:0]      mode;
+    logic [63:0]     targets[$];
+    longint unsigned acks[$];
+    longint unsigned write_edge;
+    string           what;
+    base = round == 0 ? 64'd0 : sync_now() + 64'd1000;
+    first_width = round == 0 ? 32'd100000 : 32'd20000;
+    write_at = 64'(first_width) + 2200;
+    start = write_at + 1066;
+    shift = round == 0 ? 32'd0 : 32'd500;
+    div = round == 1 ? 32'd2 : 32'd1;
+    mode = round == 2 ? SYNC_ACK : SYNC_CYCLIC;
+    what = $sformatf("restart in the pulse, round %0d", round);
+    chk.note($sformatf("round %0d: SYNC1 high from %0d to %0d ns, activation at %0d ns, first SYNC1 target %0d ns",
+                       round, base + 2005 + 3000, base + 2005 + 3000 + first_width,
+                       base + write_at, base + start + shift));
+
+    // Long single-shot pulses
+    sync_clear_status();
+    sync_configure(base + 2005, 200000, first_width, 3000, 1);
+    sync_activate(SYNC_SINGLE, 1'b1);
+
+    // Activate again while SYNC1 is high
+    sync_wait_until(base + write_at - 100);
+    sync_configure(base + start, 3000, 200, shift, div);
+    sync_wait_until(base + write_at);
+    sync_activate(mode, 1'b1);
+    write_edge = apb.last.done_edge - 1;
+
+    // Five SYNC0 cycles, acknowledged 300 ns after each rise
+    for (int k = 0; k < 5; k++) begin
+      logic [63:0] target0;
+      target0 = base + start + 64'(k) * 3000;
+      if (k % div == 0) targets.push_back(target0 + shift);
+      if (mode != SYNC_ACK) continue;
+      sync_wait_until(target0 + 300);
+      sync_write(REG_SYNC_CMD, 32'h2);
+      sync_wait_until(target0 + shift + 300);
+      sync_write(REG_SYNC_CMD, 32'h4);
+      acks.push_back(apb.last.done_edge - 1);
+    end
+    sync_wait_until(base + start + 5 * 3000 - 1500);
+    sync1_expect_regs(what, {28'h0, mode, 2'b11}, 32'h3, base + start + 5 * 3000,
+                      base + start + (div == 2 ? 12000 : 15000) + shift);
+    sync1_check_after(what, write_edge, targets, 200, acks);
+    sync_check_codes(what);
+    sync_check_status(what, 1'b1, 1'b1);
+    sync_compare(what);
+    sync_stop();
+    clk_rst.clocks(8);
+    sync_compare(what);
+  end
+  sync_check_irq("restart in the pulse");
+  sync_finish("restart in the pulse");
+endtask
+
+// Writes of SYNC_CTRL with ACT0 clear, and one refused activation, after a
+// single-shot SYNC0 has stopped and while SYNC1 waits for its target or is
+// high. Each stops SYNC1 from the next clock.
+task automatic sync1_off_act0_clear();
+  logic [31:0] values[$];
+  sync_begin(sync_random_load());
+  sync_watch_codes();
+  values = '{32'h2, 32'h6, 32'hA, 32'hE, 32'h0, 32'hF};
+  for (int high = 0; high < 2; high++) begin
+    foreach (values[v]) begin
+      logic [63:0]     start;
+      longint unsigned write_edge;
+      logic [63:0]     targets[$];
+      string           what;
+      if (high && values[v] == 32'hE) continue;
+      what = $sformatf("SYNC_CTRL 0x%0h while SYNC1 %s", values[v], high ? "is high" : "waits");
+      chk.note(what);
+      sync_clear_status();
+      start = sync_now() + 2000;
+      sync_configure(start, 100000, 3000, 6000, 1);
+      sync_activate(SYNC_SINGLE, 1'b1);
+      sync_wait_until(start + (high ? 64'd7500 : 64'd3400));
+      sync_write(REG_SYNC_CTRL, values[v]);
+      write_edge = apb.last.done_edge - 1;
+
+      // Read back at once, then after the old target has passed
+      sync1_expect_regs({what, ", at once"}, values[v] & 32'hC, values[v] == 32'hF ? 32'h200 : 32'h0,
+                        0, 0);
+      sync_wait_until(start + 10000);
+      sync1_expect_regs(what, values[v] & 32'hC, values[v] == 32'hF ? 32'h200 : 32'h0, 0, 0);
+      sync1_check_after(what, write_edge, targets, 3000);
+      sync_check_codes(what);
+      sync_check_status(what);
+      sync_compare(what);
+    end
+  end
+  sync_check_irq("ACT0 clear");
+  sync_finish("ACT0 clear");
+endtask
+
+// An acknowledged activation, followed by ACK1, while a single-shot SYNC1 of
+// the activation before is high. The write ends the pulse, and the old fall
+// places nothing. Round 0 writes ACK1 right after the activation, round 1
+// 20 clocks later, round 2 not at all, and round 3 activates cyclic instead.
+task automatic sync1_ack_after_single();
+  sync_begin(0);
+  sync_watch_codes();
+  for (int round = 0; round < 4; round++) begin
+    logic [63:0]     base;
+    logic [63:0]     start;
+    logic [1:0]      mode;
+    logic [63:0]     targets[$];
+    longint unsigned acks[$];
+    longint unsigned write_edge;
+    string           what;
+    base = round == 0 ? 64'd0 : sync_now() + 64'd1000;
+    mode = round == 3 ? SYNC_CYCLIC : SYNC_ACK;
+    what = $sformatf("ACK1 after a single-shot SYNC1, round %0d", round);
+    chk.note($sformatf("round %0d: SYNC1 high from %0d to %0d ns, activation in mode %0d at %0d ns",
+                       round, base + 4500, base + 9500, mode, base + 7500));
+
+    // SYNC1 high from 4,500 to 9,500 ns
+    sync_clear_status();
+    sync_configure(base + 2000, 200000, 5000, 2500, 1);
+    sync_activate(SYNC_SINGLE, 1'b1);
+
+    // Activate again in its pulse, then acknowledge SYNC1
+    sync_wait_until(base + 7500);
+    start = sync_now() + 1000;
+    sync_configure(start, 4000, 100, 3000, 1);
+    sync_activate(mode, 1'b1);
+    write_edge = apb.last.done_edge - 1;
+    if (round == 1) clk_rst.clocks(20);
+    if (round != 2) sync_write(REG_SYNC_CMD, 32'h4);
+
+    // Two cycles of the new activation, acknowledged 300 ns after each rise
+    for (int k = 0; k < 2; k++) begin
+      logic [63:0] target0;
+      target0 = start + 64'(k) * 4000;
+      targets.push_back(target0 + 3000);
+      if (mode != SYNC_ACK) continue;
+      sync_wait_until(target0 + 300);
+      sync_write(REG_SYNC_CMD, 32'h2);
+      sync_wait_until(target0 + 3300);
+      sync_write(REG_SYNC_CMD, 32'h4);
+      acks.push_back(apb.last.done_edge - 1);
+    end
+    sync_wait_until(start + 7800);
+    sync1_expect_regs(what, {28'h0, mode, 2'b11}, 32'h3, start + 8000, start + 11000);
+    sync1_check_after(what, write_edge, targets, 100, acks);
+    sync_check_codes(what);
+    sync_check_status(what, 1'b1, 1'b1);
+    sync_compare(what);
+    sync_stop();
+    clk_rst.clocks(8);
+    sync_compare(what);
+  end
+  sync_check_irq("ACK1 after a single-shot SYNC1");
+  sync_finish("ACK1 after a single-shot SYNC1");
+endtask
+
+// A forward step past both pending targets, with its strobe in every clock
+// from 4 before to 10 after the compare hit of a SYNC1 rise, in cyclic and in
+// acknowledged mode. The hit clock comes from the target and the clock times,
+// checked first against the observed rise of the cycle before.
+task automatic sync1_step_after_hit();
+  localparam longint unsigned Cycle = 3000;
+  localparam longint unsigned Shift = 700;
+  sync_begin(sync_random_load());
+  sync_watch_codes();
+  for (int round = 0; round < 2; round++) begin
+    logic [1:0] mode;
+    mode = round == 0 ? SYNC_CYCLIC : SYNC_ACK;
+    for (int offset = -4; offset <= 10; offset++) begin
+      logic [63:0]     start;
+      logic [63:0]     target1;
+      logic [31:0]     data;
+      logic            err;
+      longint unsigned hit;
+      apb_result_t     result;
+      odc_sync_edge_t  rise;
+      bit              found;
+      string           what;
+      what = $sformatf("mode %0d, strobe %0d clocks from the SYNC1 rise hit", mode, offset);
+      chk.note(what);
+      sync_clear_status();
+      start = sync_start_ahead(1500, 1600);
+      sync_configure(start, Cycle, 100, Shift, 1);
+      sync_activate(mode, 1'b1);
+
+      // Two cycles, acknowledged in acknowledged mode
+      for (int k = 0; k < 2; k++) begin
+        if (mode != SYNC_ACK) continue;
+        sync_wait_until(start + 64'(k) * Cycle + 300);
+        sync_write(REG_SYNC_CMD, 32'h2);
+        sync_wait_until(start + 64'(k) * Cycle + Shift + 300);
+        sync_write(REG_SYNC_CMD, 32'h4);
+      end
+
+      // Hit clock of the second SYNC1 rise against its output change
+      target1 = start + Cycle + Shift;
+      sync_wait_until(target1 + 400);
+      hit = sync_hit_clock(target1, tb_if.cycle - 1000);
+      found = 1'b0;
+      foreach (sync_rec.edges[1][i]) begin
+        if (sync_rec.edges[1][i].level && sync_rec.edges[1][i].edge_num + 20 > hit &&
+            sync_rec.edges[1][i].edge_num < hit + 20) begin
+          rise = sync_rec.edges[1][i];
+          found = 1'b1;
+        end
+      end
+      chk.check(found && (FINE_EN ? (rise.edge_num == hit + 1 ||
+                                     (rise.edge_num == hit + 2 && rise.fine == 4'd0))
+                                  : rise.edge_num == hit),
+                $sformatf("%s: SYNC1 rise at edge %0d code %0d follows its hit clock %0d", what,
+                          rise.edge_num, rise.fine, hit));
+
+      // Stage the step, then land its strobe near the third SYNC1 rise hit
+      apb.access(1'b1, REG_STEP_LO, 32'd20000, 4'hF, result);
+      sync_check_path(result);
+      if (mode == SYNC_ACK) begin
+        sync_wait_until(start + 2 * Cycle + 300);
+        sync_write(REG_SYNC_CMD, 32'h2);
+      end
+      hit = sync_hit_clock(start + 2 * Cycle + Shift, tb_if.cycle + 1);
+      sync_step_at(hit + 64'(offset), 64'sd20000, 1'b1);
+
+      // Both targets late, both outputs stopped
+      sync_wait_ns(2 * Cycle);
+      apb.read(REG_SYNC_STATUS, data, err);
+      chk.check(data[10] && data[11] && data[1:0] == 2'b00,
+                $sformatf("%s: LATE0 and LATE1 set and both outputs stopped, SYNC_STATUS 0x%0h", what,
+                          data));
+      sync_check_codes(what);
+      sync_check_status(what);
+      sync_compare(what);
+    end
+  end
+  sync_check_irq("step after a SYNC1 hit");
+  sync_finish("step after a SYNC1 hit");
+endtask
+
 task automatic run_sync_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2192,6 +2614,11 @@ task automatic run_sync_test(string name, output bit found);
     "sync_next_clocks": sync_next_clocks();
     "sync_ack_ignored": sync_ack_ignored();
     "sync_activate_at_old_result": sync_activate_at_old_result();
+    "sync1_single_again": sync1_single_again();
+    "sync1_restart_in_pulse": sync1_restart_in_pulse();
+    "sync1_off_act0_clear": sync1_off_act0_clear();
+    "sync1_ack_after_single": sync1_ack_after_single();
+    "sync1_step_after_hit": sync1_step_after_hit();
     default: found = 1'b0;
   endcase
 endtask
