@@ -2436,34 +2436,6 @@ task automatic sync1_off_act0_clear();
       sync_compare(what);
     end
   end
-  // SYNC1 stops in the clock of its falling hit, as SYNC0 does in single-shot mode
-  chk.note("SYNC_CTRL read, then written with 0x2, around the fall hit of a leftover SYNC1");
-  for (int write = 0; write < 2; write++) begin
-    for (int d = -1; d <= 1; d++) begin
-      logic [63:0]     start;
-      longint unsigned hit;
-      string           what;
-      what = $sformatf("%s at the SYNC1 fall hit %s%0d", write ? "0x2 written" : "read",
-                       d < 0 ? "-" : "+", d < 0 ? -d : d);
-      sync_clear_status();
-      start = sync_now() + 2000;
-      sync_configure(start, 100000, 1000, 2500, 1);
-      sync_activate(SYNC_SINGLE, 1'b1);
-      sync_wait_until(start + 3000);
-      hit = sync_hit_clock(start + 3500, tb_if.cycle + 1);
-      if (write) begin
-        clk_rst.before_edge(longint'(hit) + d - 1);
-        sync_write(REG_SYNC_CTRL, 32'h2);
-        chk.check_eq({what, ": write on the planned path clock"}, apb.last.done_edge - 1, longint'(hit) + d);
-      end else begin
-        sync_check_at(longint'(hit) + d, what);
-      end
-      sync_wait_ns(1000);
-      sync_check_codes(what);
-      sync_check_status(what);
-      sync_compare(what);
-    end
-  end
   sync_check_irq("ACT0 clear");
   sync_finish("ACT0 clear");
 endtask
@@ -2610,6 +2582,44 @@ task automatic sync1_step_after_hit();
   sync_finish("step after a SYNC1 hit");
 endtask
 
+// SYNC_CTRL read, and written with ACT0 clear and ACT1 set, in the clocks
+// around the falling compare hit of a single-shot SYNC1 that runs on after
+// SYNC0 has stopped. The model stops SYNC1 in the clock of that hit, as
+// section Modes has SYNC0 stop.
+task automatic sync1_single_stop();
+  sync_begin(sync_random_load());
+  sync_watch_codes();
+  chk.note("SYNC_CTRL read, then written with 0x2, around the fall hit of a leftover SYNC1");
+  for (int write = 0; write < 2; write++) begin
+    for (int d = -1; d <= 2; d++) begin
+      logic [63:0]     start;
+      longint unsigned hit;
+      string           what;
+      what = $sformatf("%s at the SYNC1 fall hit %s%0d", write ? "0x2 written" : "read",
+                       d < 0 ? "-" : "+", d < 0 ? -d : d);
+      sync_clear_status();
+      start = sync_now() + 2000;
+      sync_configure(start, 100000, 1000, 2500, 1);
+      sync_activate(SYNC_SINGLE, 1'b1);
+      sync_wait_until(start + 3000);
+      hit = sync_hit_clock(start + 3500, tb_if.cycle + 1);
+      if (write) begin
+        clk_rst.before_edge(longint'(hit) + d - 1);
+        sync_write(REG_SYNC_CTRL, 32'h2);
+        chk.check_eq({what, ": write on the planned path clock"}, apb.last.done_edge - 1, longint'(hit) + d);
+      end else begin
+        sync_check_at(longint'(hit) + d, what);
+      end
+      sync_wait_ns(1000);
+      sync_check_codes(what);
+      sync_check_status(what);
+      sync_compare(what);
+    end
+  end
+  sync_check_irq("single-shot SYNC1 stop");
+  sync_finish("single-shot SYNC1 stop");
+endtask
+
 task automatic run_sync_test(string name, output bit found);
   found = 1'b1;
   case (name)
@@ -2647,6 +2657,7 @@ task automatic run_sync_test(string name, output bit found);
     "sync1_off_act0_clear": sync1_off_act0_clear();
     "sync1_ack_after_single": sync1_ack_after_single();
     "sync1_step_after_hit": sync1_step_after_hit();
+    "sync1_single_stop": sync1_single_stop();
     default: found = 1'b0;
   endcase
 endtask
