@@ -66,7 +66,13 @@ edges:
        clocks around each edge, the clocks in which the update-pending bit
        sets and clears and the cases in which it stays set after SYNC0 stops,
        ``SYNC0_NEXT`` and ``SYNC1_NEXT`` in the clock before and the clock of
-       every change, and an activation in the clock of the late SYNC1 result of a step
+       every change, an activation in the clock of the late SYNC1 result of a
+       step, a single-shot SYNC1 that runs on after SYNC0 has stopped when
+       ``SYNC_CTRL`` is written with ACT0 clear, refused, or activating in
+       every mode with the new first target after the old pulse or inside it,
+       and a step strobe in every clock from 4 before to 10 after a SYNC1 rise
+       compare hit. The ``sync1_*`` tests of these cases also fail on any
+       clock in which a fine code shows without a change of its output
    * - ``servo_*``
      - Trim, state, interrupts and time bit-exact and clock-exact against the
        model: the sign of the correction, both ends of the gain range and

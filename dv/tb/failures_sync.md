@@ -108,6 +108,137 @@ first clock after reset take effect.
 - Test: `sync_update_short`, default and minimal builds, seed 1.
 - Status: resolved in the RTL. `sync_update_short` passes on both builds.
 
+## S-6 A single-shot reactivation loses the SYNC1 pulse of its new target
+
+- Rule: section SYNC generator, subsection SYNC1. While SYNC0 is off, a write
+  of `SYNC_CTRL` stops a single-shot SYNC1 that still runs, and an activation
+  with ACT1 in that write starts SYNC1 again at the start plus the new shift,
+  with its placement errors cleared.
+- Stimulus: default build, time from reset. `SYNC0_START` = 2,000,
+  `SYNC0_WIDTH` = 5,000, `SYNC1_SHIFT` = 2,500, `SYNC0_CYCLE` = 200,000, then
+  `SYNC_CTRL` = 0x7. At 7,500 ns, while SYNC1 is high, `SYNC0_START` = 8,505,
+  `SYNC1_SHIFT` = 3,000, `SYNC0_WIDTH` = 100, `SYNC0_CYCLE` = 4,000, then
+  `SYNC_CTRL` = 0x7 again.
+- Expected: SYNC1 falls at the end of the write's register-path clock with
+  code 0, rises once within one fine step of 11,505 ns and falls 100 ns later.
+  At 15,005 ns `SYNC_CTRL` reads 0x4, `SYNC_STATUS` 0x0 and `SYNC1_NEXT`
+  11,505.
+- Seen: SYNC1 stays high until its old fall at 9,498 ns and never rises
+  again. `SYNC_CTRL` reads 0x6 and `SYNC_STATUS` 0x2 for the rest of the run.
+  A write 100 ns before the old fall, and one whose new target lies inside the
+  old pulse, fail the same way. A write while SYNC1 still waits for its old
+  target passes. Same on the build without fine codes.
+- Test: `sync1_single_again`, default and no_fine builds. The activation
+  behind a single-shot SYNC1 in `sync_open_points` also fails, with codes one
+  step off because the errors were kept.
+- Status: resolved in the RTL. `sync1_single_again` and `sync_open_points`
+  pass on both builds.
+
+## S-7 A first SYNC1 target inside the old pulse rises after the old fall
+
+- Rule: as S-6, section SYNC generator, Requests that meet. The rise lies
+  within one fine step of the new target even where the old pulse would
+  still be high.
+- Stimulus: default build, time from reset. `SYNC0_START` = 2,005,
+  `SYNC0_WIDTH` = 100,000, `SYNC1_SHIFT` = 3,000, `SYNC0_CYCLE` = 200,000,
+  then `SYNC_CTRL` = 0x7. At 102,200 ns `SYNC0_START` = 103,266,
+  `SYNC1_SHIFT` = 0, `SYNC0_WIDTH` = 200, `SYNC0_CYCLE` = 3,000, then
+  `SYNC_CTRL` = 0x3.
+- Expected: SYNC1 falls at the end of the write's clock with code 0, then
+  rises at 103,266 ns and every 3,000 ns after it, each within one fine step.
+- Seen: SYNC1 falls at its old target of 105,005 ns, rises two clocks later
+  and falls one clock later, 1.7 us after its target. The later pulses
+  come on time. With a shift of 500 ns and N = 2 the same happens, and in
+  acknowledged mode the late rise also sets OVERRUN1 (`SYNC_STATUS` 0x2003).
+  Same on the build without fine codes.
+- Test: `sync1_restart_in_pulse`, default and no_fine builds.
+- Status: resolved in the RTL. `sync1_restart_in_pulse` passes on both
+  builds.
+
+## S-8 A write with ACT0 clear leaves a single-shot SYNC1 running
+
+- Rule: section SYNC generator, Activation. A write with ACT0 clear
+  deactivates both outputs, and while SYNC0 is off every write of
+  `SYNC_CTRL` deactivates a single-shot SYNC1 that still runs.
+- Stimulus: default build. `SYNC0_START` = now + 2,000, `SYNC0_WIDTH` = 3,000,
+  `SYNC1_SHIFT` = 6,000, `SYNC0_CYCLE` = 100,000, then `SYNC_CTRL` = 0x7. At
+  start + 3,400 ns (SYNC1 waits) or start + 7,500 ns (SYNC1 high)
+  `SYNC_CTRL` is written with 0x2, 0x6, 0xA, 0xE, 0x0 or 0xF.
+- Expected: ACT1 and `SYNC_STATUS` bit 1 read zero from the next read, a
+  high SYNC1 falls at the end of the write's clock with code 0, and no SYNC1
+  edge follows. 0xF is refused and sets CFG_ERR.
+- Seen: every value but 0x0 leaves SYNC1 running. It makes its pulse at
+  start + 6,000 ns, or falls at its own target, and `SYNC_STATUS` reads 0x2
+  (0x202 after 0xF). Same on the build without fine codes.
+- Test: `sync1_off_act0_clear`, default and no_fine builds.
+- Status: resolved in the RTL. `sync1_off_act0_clear` passes on both
+  builds.
+
+## S-9 ACK1 ends a leftover single-shot pulse and leaves its fall armed
+
+- Rule: section SYNC generator, Activation and SYNC1 as in S-6, and section
+  Ports: the fine code is valid in the clock in which its output changes.
+- Stimulus: default build, time from reset. The first activation of S-6, then
+  at 7,500 ns `SYNC0_START` = now + 1,000, `SYNC1_SHIFT` = 3,000,
+  `SYNC0_WIDTH` = 100, `SYNC0_CYCLE` = 4,000, `SYNC_CTRL` = 0xB and
+  `SYNC_CMD` = 0x4. Further rounds write ACK1 20 clocks later, not at all, or
+  activate cyclic (0x3) instead.
+- Expected: SYNC1 falls at the end of the write's clock with code 0, the
+  ACK1 that follows is ignored, no fine code shows without an output change,
+  and the new pulses rise within one fine step of start + 3,000 and
+  start + 7,000 ns.
+- Seen: SYNC1 falls three clocks after the write, at the ACK1, and at the
+  old falling target (9,515 ns) `o_sync1_fine` is nonzero while `o_sync1`
+  stays low. Without ACK1 the old pulse runs to its own fall. Same on the
+  build without fine codes, apart from the code.
+- Test: `sync1_ack_after_single`, default and no_fine builds.
+- Status: resolved in the RTL. `sync1_ack_after_single` passes on both
+  builds. The write now ends the old pulse before any acknowledge, so no
+  stimulus at the ports reaches an acknowledge while a fall is armed.
+
+## S-10 A step one clock after a SYNC1 rise compare hit loses LATE1
+
+- Rule: section SYNC generator, Steps. A step that passes both pending
+  targets sets LATE0 and LATE1.
+- Stimulus: default build. SYNC0 and SYNC1 cyclic, or acknowledged with ACK0
+  and ACK1 after each rise, with cycle 3,000 ns, width 100 ns, shift 700 ns
+  and N = 1. `STEP_LO` = 20,000 is staged, and `STEP_HI` = 0 is placed so
+  that the strobe lands in each clock from 4 before to 10 after the compare
+  hit of the third SYNC1 rise. The hit clock is found from the target and
+  the clock times (subsection Edge timing), and checked against the
+  observed rise of the cycle before.
+- Expected: `SYNC_STATUS` 0xC00 in every clock, both outputs stopped.
+- Seen: 0x400 for a strobe one clock after the hit, in both modes, and 0xC00
+  in every other clock. Same on the build without fine codes.
+- Test: `sync1_step_after_hit`, default and no_fine builds.
+- Status: resolved in the RTL. `sync1_step_after_hit` passes on both
+  builds.
+
+## S-11 A single-shot SYNC1 that runs on after SYNC0 stops late
+
+- Rule: section SYNC generator, Modes, has single-shot SYNC0 stop in the
+  clock of its falling compare hit, so that ACT0 reads zero from the next
+  clock and a deactivation after that clock changes nothing. Subsection SYNC1
+  says only that SYNC1 stops after its pulse, and does not give the clock.
+  The model stops SYNC1 in the clock of its falling compare hit as well.
+- Stimulus: `SYNC0_WIDTH` = 1,000, `SYNC1_SHIFT` = 2,500, `SYNC_CTRL` = 0x7.
+  SYNC0 stops, and `SYNC_CTRL` is read, or written with 0x2, on the register
+  path in each clock from one before to two after the falling compare hit of
+  SYNC1 (found from the target as in subsection Edge timing).
+- Expected by the model: ACT1 reads zero from the clock after the hit, and a
+  write in that clock leaves the placed fall with its code.
+- Seen: ACT1 still reads one in the two clocks after the hit with fine codes,
+  and in the one clock after it without. With fine codes a write of 0x2 in
+  the clock after the hit drops the placed fall and lowers the output at the
+  same clock edge with code 0, in one run 416/256 ns before the fall target.
+  The RTL before and after the fix of S-6 to S-10 behaves the same.
+- Test: `sync1_single_stop`, default and no_fine builds, listed as known.
+- Status: open. Subsection SYNC1 must give the clock in which a single-shot
+  SYNC1 stops. The words "stops after that pulse" and "an edge that its
+  compare has placed but that has not reached the output is dropped" fit the
+  RTL, and the rule for SYNC0 fits the model. Whichever is chosen, the other
+  side follows it.
+
 ## Points settled in the specification
 
 Each point that the specification used to leave open now has one outcome, or
@@ -121,7 +252,7 @@ follows it and the named test reaches it.
 | A step during the activation check (START_LATE or LATE0, exactly one) | SYNC generator, Requests that meet | `sync_open_points` | agrees |
 | When single-shot SYNC0 stops, and a deactivation inside its pulse | SYNC generator, Modes | `sync_open_points` | agrees |
 | The SYNC1 pulse of a SYNC0 target at which an update applies | SYNC generator, Update and SYNC1 | `sync_open_points` | agrees |
-| An activation while SYNC1 still runs from a single-shot activation (SYNC1 keeps its errors e) | SYNC generator, SYNC1 | `sync_open_points` | agrees |
+| A write of `SYNC_CTRL` while a single-shot SYNC1 runs on after SYNC0 has stopped (SYNC1 stops, and an activation starts it again with its errors e cleared) | SYNC generator, Activation and SYNC1 | `sync_open_points`, `sync1_*` | agrees since S-6 to S-9 |
 | An update to a cycle shorter than the active pulse | SYNC generator, Update | `sync_update_short` | agrees since S-5 |
 | The code of the fall at a deactivation (0) | SYNC generator, Activation | `sync_open_points`, `sync_random` | agrees |
 | An update pending when SYNC0 stops | SYNC generator, Update | `sync_open_points` | agrees |
