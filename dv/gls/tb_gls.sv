@@ -117,8 +117,10 @@ module tb_gls;
 
   `include "tests_host.svh"
   `include "tests_frame.svh"
-  // Read for its LATCH helpers, which one frame test calls
+  // Read for the LATCH, gigabit and ring helpers that frame tests call
   `include "tests_latch.svh"
+  `include "tests_gbe.svh"
+  `include "tests_ring.svh"
 
   // Run the host or frame test named by +TEST
   initial begin
