@@ -260,8 +260,8 @@ A later check of the same target, after a step or while it waits beyond the
 window, keeps them even when an update has applied in between.
 In single-shot mode SYNC1 makes one pulse at the start time plus the shift, and
 it stops after that pulse even when SYNC0 has already stopped. It stops in the
-first clock in which its output is low after its pulse, so ACT1 and status
-bit 1 read zero from the next clock. A write of ``SYNC_CTRL`` before then
+first clock in which SYNC0 has stopped and its output is low after its pulse,
+so ACT1 and status bit 1 read zero from the next clock. A write of ``SYNC_CTRL`` before then
 deactivates it (subsection Activation), so a pulse in progress ends in the
 clock of the write, and an edge that its compare has placed but that has not
 reached the output is dropped. If the write activates

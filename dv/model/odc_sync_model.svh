@@ -167,6 +167,8 @@ class odc_sync_model;
   } phase_e;
   bit               running[2];
   phase_e           phase[2];
+  longint unsigned  tail1_from;
+  longint unsigned  stop0_clock;
   logic [63:0]      rise_target[2];
   logic [63:0]      fall_target[2];
   logic [63:0]      next_target[2];
@@ -266,6 +268,8 @@ class odc_sync_model;
     number0 = 0;
     sync1_bases.delete();
     sync1_pending = 1'b0;
+    tail1_from = 0;
+    stop0_clock = 0;
     for (int n = 0; n < 2; n++) begin
       last_hit[n] = 0;
       last_rise_hit[n] = 0;
@@ -589,9 +593,36 @@ class odc_sync_model;
     running[n] = 1'b0;
     phase[n] = IDLE;
     if (n == 1) begin
+      tail1_from = 0;
       sync1_bases.delete();
       base_shown.delete();
       sync1_pending = 1'b0;
+    end
+  endfunction
+
+  // End a single-shot pulse. SYNC0 stops at once. SYNC1 keeps running until
+  // the first clock in which SYNC0 has stopped and its output is low.
+  protected function void single_end(int n, longint unsigned stop_edge, longint unsigned low_from);
+    if (n == 0) begin
+      stop_output(0);
+      stop0_clock = stop_edge;
+    end else begin
+      phase[1] = IDLE;
+      tail1_from = low_from;
+    end
+  endfunction
+
+  // Stop a single-shot SYNC1 after its pulse in the clock the block does
+  protected function void single_tail(longint unsigned edge_num);
+    longint unsigned c;
+    if (tail1_from == 0 || running[0]) return;
+    c = (tail1_from > stop0_clock + 1) ? tail1_from : stop0_clock + 1;
+    for (; c <= edge_num; c++) begin
+      if (!level_in_clock(1, c)) begin
+        stop_output(1);
+        tail1_from = 0;
+        return;
+      end
     end
   endfunction
 
@@ -666,7 +697,7 @@ class odc_sync_model;
       err_before = err_fall[n];
       place(fall_target[n], hit, err_fall[n], change_edge, fine);
       push_change(n, 1'b0, change_edge, fine, 1'b1, 1'b1, fall_target[n], err_before);
-      if (mode_active == MODE_SINGLE) stop_output(n);
+      if (mode_active == MODE_SINGLE) single_end(n, hit, hit + 1);
       else if (n == 0) sync0_arm(hit + 1);
       else sync1_after_pulse(hit + 1);
     end
@@ -711,6 +742,7 @@ class odc_sync_model;
       if (who < 0) break;
       process_hit(who, best);
     end
+    single_tail(edge_num);
     if (late1_due != 0 && edge_num >= late1_due) begin
       late[1] = 1'b1;
       err_events++;
@@ -960,7 +992,7 @@ class odc_sync_model;
       // A pulse cut short is not resumed
       if (phase[n] == WAIT_FALL) begin
         if (mode_active == MODE_SINGLE) begin
-          stop_output(n);
+          single_end(n, edge_num, edge_num);
           continue;
         end
         if (n == 0) sync0_arm(edge_num + 1);

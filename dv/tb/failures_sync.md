@@ -214,30 +214,24 @@ first clock after reset take effect.
 - Status: resolved in the RTL. `sync1_step_after_hit` passes on both
   builds.
 
-## S-11 A single-shot SYNC1 that runs on after SYNC0 stops late
+## S-11 When a single-shot SYNC1 that runs on after SYNC0 stops
 
-- Rule: section SYNC generator, Modes, has single-shot SYNC0 stop in the
-  clock of its falling compare hit, so that ACT0 reads zero from the next
-  clock and a deactivation after that clock changes nothing. Subsection SYNC1
-  says only that SYNC1 stops after its pulse, and does not give the clock.
-  The model stops SYNC1 in the clock of its falling compare hit as well.
+- Rule: section SYNC generator, SYNC1. A single-shot SYNC1 stops in the first
+  clock in which SYNC0 has stopped and its output is low after its pulse, and
+  a write of `SYNC_CTRL` before then deactivates it, dropping an edge that
+  its compare has placed but that has not reached the output.
 - Stimulus: `SYNC0_WIDTH` = 1,000, `SYNC1_SHIFT` = 2,500, `SYNC_CTRL` = 0x7.
   SYNC0 stops, and `SYNC_CTRL` is read, or written with 0x2, on the register
   path in each clock from one before to two after the falling compare hit of
   SYNC1 (found from the target as in subsection Edge timing).
-- Expected by the model: ACT1 reads zero from the clock after the hit, and a
-  write in that clock leaves the placed fall with its code.
-- Seen: ACT1 still reads one in the two clocks after the hit with fine codes,
-  and in the one clock after it without. With fine codes a write of 0x2 in
-  the clock after the hit drops the placed fall and lowers the output at the
-  same clock edge with code 0, in one run 416/256 ns before the fall target.
-  The RTL before and after the fix of S-6 to S-10 behaves the same.
-- Test: `sync1_single_stop`, default and no_fine builds, listed as known.
-- Status: open. Subsection SYNC1 must give the clock in which a single-shot
-  SYNC1 stops. The words "stops after that pulse" and "an edge that its
-  compare has placed but that has not reached the output is dropped" fit the
-  RTL, and the rule for SYNC0 fits the model. Whichever is chosen, the other
-  side follows it.
+- Seen before the rule was written: ACT1 read one in the two clocks after the
+  hit with fine codes and in the one clock after it without, and a write of
+  0x2 in the clock after the hit dropped the placed fall and lowered the
+  output with code 0. The model stopped SYNC1 in the clock of its hit, as
+  section Modes does for SYNC0.
+- Test: `sync1_single_stop`, default and no_fine builds.
+- Status: settled in the specification as the RTL behaves. The model stops
+  SYNC1 in that clock, and `sync1_single_stop` passes on both builds.
 
 ## Points settled in the specification
 
