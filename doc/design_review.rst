@@ -44,6 +44,11 @@ area of the addition against its own shares. The trim path and the pair
 captures add no carry chain, and the addition adds no sequencer job. PT-1 to
 PT-4 are its findings.
 
+After its layout, the SYNC generator of release 1.3 was reviewed again at the
+ports of the default build, with activations, acknowledges and steps placed
+next to the pulses of an earlier activation. SG-1 to SG-5 are its findings,
+and the RTL was fixed and laid out again for them.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 28 24
@@ -409,3 +414,63 @@ PT-4 are its findings.
        staging.
      - ``make synth``: 2,460 cells for the addition in the default build
        (README, Area and timing)
+   * - SG-1
+     - A single-shot activation with ACT1 while the SYNC1 pulse of the earlier
+       single-shot activation is still high. The old pulse's falling compare
+       stops the reloaded channel, so SYNC1 never rises at its new target and
+       reads running for ever.
+     - High
+     - While SYNC0 is off, every write of ``SYNC_CTRL`` deactivates a
+       single-shot SYNC1 that still runs, so its pulse ends in the clock of the
+       write. An activation with ACT1 in the write loads SYNC1 again in the
+       same clock, with its placement errors cleared.
+     - ``sync1_single_again_def`` and ``_nofine`` (the case, a write while
+       SYNC1 waits, just before the old fall and with the new target inside
+       the old pulse), ``sync_unit_single_reactivate`` and ``_nofine``,
+       ``sync1_single_stop_def`` and ``_nofine`` (reads and writes around the
+       fall of a single-shot SYNC1), the SYNC channel proofs with an
+       activation while a pulse is high, falling or rising (``make formal``)
+   * - SG-2
+     - The first SYNC1 target of a cyclic activation lies inside a SYNC1 pulse
+       of the earlier activation. The rise is armed only after the old fall,
+       1.7 µs after its target, and nothing reports it.
+     - High
+     - The fix of SG-1: the activating write ends the old pulse, so the new
+       first target is armed as soon as it is checked and rises within one
+       fine step.
+     - ``sync1_restart_in_pulse_def`` and ``_nofine`` (the case, a shift of
+       500 ns with N = 2, acknowledged mode), ``sync_unit_sync1_inside_old_pulse``
+       and ``_nofine``, the SYNC channel proofs
+   * - SG-3
+     - A write of ``SYNC_CTRL`` with ACT0 clear (0x2, 0x6 or 0xA) while SYNC0
+       is off leaves a single-shot SYNC1 running, and it fires at its target.
+     - Medium
+     - The fix of SG-1.
+     - ``sync1_off_act0_clear_def`` and ``_nofine`` (0x2, 0x6, 0xA, 0xE, 0x0
+       and a refused 0xF, while SYNC1 waits and while it is high),
+       ``sync_unit_act0_clear_leftover`` and ``_nofine``
+   * - SG-4
+     - An acknowledged activation followed by ACK1 while a single-shot SYNC1
+       pulse of the earlier activation is high. The acknowledge drops the
+       output but leaves the fall armed, so a fine code shows at the old
+       falling target without an edge, and the new first rise waits for it.
+     - Medium
+     - The fix of SG-1 ends the pulse at the write, and an acknowledge that
+       drops the output also disarms its fall. An assertion checks that no
+       fall is armed in acknowledged mode.
+     - ``sync1_ack_after_single_def`` and ``_nofine``,
+       ``sync_unit_ack_reactivate`` and ``_nofine``, and a check in every
+       ``sync1_*`` test and in the SYNC unit testbench that a fine code shows
+       only in a clock in which its output changes
+   * - SG-5
+     - A step that lands one clock after a SYNC1 rise compare hit and passes
+       both pending targets sets LATE0 but not LATE1. The step holds back
+       SYNC1's load of its next base, and the load in the next clock no
+       longer counts as the check that the step requested.
+     - Medium
+     - A base load that a step holds back goes ahead in the next clock as the
+       check of that step, so a late SYNC0 target keeps it to report LATE1.
+     - ``sync1_step_after_hit_def`` and ``_nofine`` and
+       ``sync_unit_step_after_sync1_hit`` and ``_nofine`` (the strobe in
+       every clock from 4 before to 10 after the hit, cyclic and
+       acknowledged)
