@@ -17,6 +17,7 @@ module fv_sync_chan
     input logic signed [      22:0] i_trim,
     input logic                     i_load,
     input logic        [  NS_W-1:0] i_load_target,
+    input logic                     i_load_step,
     input logic                     i_activate,
     input logic                     i_stop,
     input logic                     i_stop_keep,
@@ -36,12 +37,14 @@ module fv_sync_chan
 
   // With SYNC1_USE the channel is driven as SYNC1 is: each load is a base that
   // the job advances by the shift, and the next base can load while the
-  // channel runs, once its target has fired.
+  // channel runs, once its target has fired. Any base load may keep the step
+  // check, as one that a step held back for a clock does.
 
   // An activation can come in any clock, so also in the clock of any result.
-  // It loads the channel, or stops it, or meets it stopped. It loads a running
-  // channel only while no pulse is in progress or rising, as when a
-  // single-shot SYNC1 runs on after SYNC0 has stopped.
+  // It meets the channel stopped, or stops it and may load it again in the
+  // same clock, as the generator does with a single-shot SYNC1 that runs on
+  // after SYNC0 has stopped. A pulse of the earlier activation can then be
+  // high, falling or rising, in any mode.
 
   // Times in units of 2^-32 ns
   localparam int FULL_W = NS_W + FRAC_W;
@@ -171,6 +174,7 @@ module fv_sync_chan
       .i_load           (i_load),
       .i_load_target    (i_load_target),
       .i_load_adv       (SYNC1_USE),
+      .i_load_step      (SYNC1_USE && i_load_step && !i_activate),
       .i_stop           (i_stop),
       .i_stop_keep_check(i_stop_keep),
       .i_discard        (i_activate),
@@ -299,13 +303,10 @@ module fv_sync_chan
     if (init_r) assume (!i_rst_n);
     assume (i_mode != 2'd3);
     assume ((i_trim >= -23'(TRIM_CLAMP_MAX)) && (i_trim <= 23'(TRIM_CLAMP_MAX)));
-    if (i_load) assume (!i_stop && !i_stop_keep);
+    if (i_load && !i_activate) assume (!i_stop && !i_stop_keep);
     if (i_activate) assume (!i_stop_keep);
-    if (i_activate && running) assume (i_load || i_stop);
+    if (i_activate && running) assume (i_stop);
     if (i_load && (!running || !SYNC1_USE)) assume (i_activate);
-    if (i_load && running && i_activate) begin
-      assume (!u_dut.high_r && !u_dut.fall_armed_r && !sync && !u_dut.rise_hit);
-    end
     if (i_load && running && !i_activate) begin
       assume (free && !step_r && (mode_r != MODE_SINGLE) && (i_mode == mode_r));
 
@@ -431,6 +432,19 @@ module fv_sync_chan
     end
   end
 
+  // Note the clocks that may stop the channel: reset, a stop, a late target,
+  // and the fall hit or a step after the one pulse of a single-shot load
+  logic running_prev_r;
+  logic stop_cause_r;
+  logic activate_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    running_prev_r  <= running;
+    stop_cause_r    <= ~i_rst_n | i_stop | i_stop_keep | late |
+                       ((mode_r == MODE_SINGLE) & fired_r & (u_dut.fall_hit | step_r));
+    activate_prev_r <= i_rst_n & i_activate;
+  end
+
   // Error of the placed edge, from the time of the hit with nominal ticks
   // as the placement predicts it, and from the time at the edge
   assign edge_error = hit_time_r + FULL_W'(hit_age_r - 2'd1) * FULL_W'(TICK_TS) * UNIT +
@@ -457,6 +471,11 @@ module fv_sync_chan
         assert ((edge_error >= 0) && (edge_error < $signed(TICK_MAX)));
       end
       if (late) assert (check_wait_r);
+
+      // A running channel stops only for a cause, so no pulse is lost, and a
+      // code comes only in a clock in which the output changes
+      if (running_prev_r && !running) assert (stop_cause_r);
+      if (fine != 4'h0) assert (sync != sync_prev_r);
 
       // Nothing fires in the clock of a step, and no stale compare fires after it
       if (step_r) assert (!u_dut.rise_hit && !u_dut.fall_hit);
@@ -546,6 +565,7 @@ module fv_sync_chan
       if ((mode_r == MODE_SINGLE) && (u_dut.fall_armed_r || u_dut.high_r)) begin
         assert (u_dut.tgt_r == TGT_NONE);
       end
+      if (running && (mode_r == MODE_SINGLE) && !fired_r) assert (u_dut.tgt_r != TGT_NONE);
       if (job_busy_r && job_opnd_r.mode[0] && (job_age_r == 2'd0) && !u_dut.discard_r) begin
         assert (job_opnd_r.a == {u_dut.target_r, 8'h00});
       end
@@ -702,6 +722,10 @@ module fv_sync_chan
         if (sync && !u_dut.high_r) begin
           assert ((u_dut.g_fine.stage_valid_r && u_dut.g_fine.stage_fall_r) ||
                   (u_dut.g_fine.defer_r && u_dut.g_fine.defer_fall_r));
+        end
+        if (activate_prev_r) begin
+          assert ((u_dut.g_fine.u_place.err_rise_r == 6'sd0) &&
+                  (u_dut.g_fine.u_place.err_fall_r == 6'sd0));
         end
         assert ((u_dut.g_fine.u_place.err_rise_r > -6'sd30) &&
                 (u_dut.g_fine.u_place.err_rise_r <= 6'sd30));

@@ -93,6 +93,7 @@ module fv_sync_recheck
       .i_load       (i_load),
       .i_load_target(i_load_target),
       .i_load_adv   (i_load_adv),
+      .i_load_step  (1'b0),
       .i_stop       (i_stop),
       .i_stop_keep_check(i_stop_keep),
       .i_discard    (i_load),
