@@ -758,6 +758,15 @@ module fv_sync_chan
         cover (edge_hit && seen_step_r);
         cover (i_load && running && res.valid && res.last && res.flag[0]);
         cover (i_activate && u_dut.report_r && res.valid && res.last && res.flag[0]);
+
+        // Reach an activation that loads the channel while a pulse of the
+        // earlier one is high in each mode, falling, or placed but not out
+        cover (i_activate && i_load && u_dut.high_r && (mode_r == MODE_CYCLIC));
+        cover (i_activate && i_load && u_dut.high_r && (mode_r == MODE_SINGLE));
+        cover (i_activate && i_load && u_dut.high_r && (mode_r == MODE_ACK));
+        cover (i_activate && i_load && u_dut.fall_armed_r);
+        cover (i_activate && i_load && sync && !u_dut.high_r);
+        if (FINE_EN) cover (i_activate && i_load && hit_pend_r && !rise_seen);
       end
     end
   end

@@ -6,6 +6,7 @@ reach_cycle
 sync1_coarse
 sync1_fine
 sync1_reach
+sync1_reach_fine
 place
 place_wide
 recheck
@@ -27,6 +28,8 @@ sync1_fine: mode prove
 sync1_fine: depth 6
 sync1_reach: mode cover
 sync1_reach: depth 30
+sync1_reach_fine: mode cover
+sync1_reach_fine: depth 20
 place: mode prove
 place_wide: mode prove
 recheck: mode prove
@@ -46,6 +49,7 @@ reach_cycle: smtbmc bitwuzla
 sync1_coarse: smtbmc bitwuzla
 sync1_fine: smtbmc bitwuzla
 sync1_reach: smtbmc bitwuzla
+sync1_reach_fine: smtbmc bitwuzla
 place: abc dc2; pdr
 place_wide: abc dc2; pdr
 recheck: smtbmc bitwuzla
@@ -64,9 +68,11 @@ reach_cycle: prep -top fv_sync_chan
 sync1_coarse: read_slang -DSYNTHESIS -G FINE_EN=0 -G SYNC1_USE=1 odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
 sync1_fine: read_slang -DSYNTHESIS -G FINE_EN=1 -G SYNC1_USE=1 odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
 sync1_reach: read_slang -DSYNTHESIS -G FINE_EN=0 -G SYNC1_USE=1 -G GUARD_NS=16 -G WAIT_LIMIT=0 -G CYCLE_COVER=1 odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
+sync1_reach_fine: read_slang -DSYNTHESIS -G FINE_EN=1 -G SYNC1_USE=1 -G GUARD_NS=16 -G WAIT_LIMIT=0 odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
 sync1_coarse: prep -top fv_sync_chan
 sync1_fine: prep -top fv_sync_chan
 sync1_reach: prep -top fv_sync_chan
+sync1_reach_fine: prep -top fv_sync_chan
 place: read_slang -DSYNTHESIS odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place_wide: read_slang -DSYNTHESIS -G SIGMA=119 -G STEPS=2 odc_pkg.sv odc_sync_place.sv fv_sync_place.sv --top fv_sync_place
 place: prep -top fv_sync_place
