@@ -12,6 +12,7 @@ place_wide
 recheck
 recheck_fine
 recheck_reach
+drive
 
 [options]
 coarse: mode prove
@@ -38,6 +39,8 @@ recheck_fine: mode prove
 recheck_fine: depth 4
 recheck_reach: mode cover
 recheck_reach: depth 12
+drive: mode prove
+drive: depth 4
 
 # ABC's dc2 rewrites the placement arithmetic before PDR, which then finishes
 # in a third to a half less time
@@ -55,6 +58,7 @@ place_wide: abc dc2; pdr
 recheck: smtbmc bitwuzla
 recheck_fine: smtbmc bitwuzla
 recheck_reach: smtbmc bitwuzla
+drive: smtbmc yices
 
 [script]
 coarse: read_slang -DSYNTHESIS -G FINE_EN=0 odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv fv_sync_chan.sv --top fv_sync_chan
@@ -83,12 +87,16 @@ recheck_reach: read_slang -DSYNTHESIS -G FINE_EN=1 odc_pkg.sv odc_seq_pkg.sv odc
 recheck: prep -top fv_sync_recheck
 recheck_fine: prep -top fv_sync_recheck
 recheck_reach: prep -top fv_sync_recheck
+drive: read_slang -DSYNTHESIS odc_pkg.sv odc_seq_pkg.sv odc_sync_place.sv odc_sync_chan.sv odc_sync.sv fv_sync_drive.sv --top fv_sync_drive
+drive: prep -top fv_sync_drive
 
 [files]
 ../../../rtl/odc_pkg.sv
 ../../../rtl/odc_seq_pkg.sv
 ../../../rtl/odc_sync_place.sv
 ../../../rtl/odc_sync_chan.sv
+../../../rtl/odc_sync.sv
 fv_sync_chan.sv
 fv_sync_place.sv
 fv_sync_recheck.sv
+fv_sync_drive.sv
