@@ -1146,14 +1146,20 @@ exhaustive check of the SYNC placement rule.
        in the clock of a step, no stale compare after a step, at most one
        output rise for each arming of the rise compare, a rise compare only
        while armed, the exact rise clock without fine codes and the hit
-       position with them, and no result of a job requested before an
-       activation acting in or after its clock
+       position with them, no result of a job requested before an
+       activation acting in or after its clock, no stop of a running channel
+       without a cause, a fine code only in a clock in which the output
+       changes, and placement errors of zero after every activation
      - Unbounded (k-induction at 6), full size
    * - SYNC ``reach``
      - A rise, a step during a pulse, a rise after a step, an activation of
        a running channel in the clock of a late last result and one in the
        clock of the late last result of a reported check are reachable with
-       fine codes, with a 16 ns guard and grants in the request clock
+       fine codes, with a 16 ns guard and grants in the request clock. So are
+       activations that load the channel while a pulse of the earlier
+       activation is high in each of the three modes, while its fall is
+       armed, while a placed fall has not reached the output and while a
+       placed rise has not
      - Cover, 20
    * - SYNC ``reach_cycle``
      - A whole cycle is reachable without fine codes: a second rise one cycle
@@ -1169,6 +1175,9 @@ exhaustive check of the SYNC placement rule.
      - Two SYNC1 rises from two bases, the second loaded while the output
        runs, with a 16 ns guard and grants in the request clock
      - Cover, 30
+   * - SYNC ``sync1_reach_fine``
+     - The covers of ``reach`` for a channel driven as SYNC1
+     - Cover, 20
    * - SYNC ``place``
      - Every placed edge within one fine step of its ideal time, and
        consecutive placed periods within one step for slew terms up to
@@ -1186,6 +1195,16 @@ exhaustive check of the SYNC placement rule.
    * - SYNC ``recheck_reach``
      - A waiting target and its re-check are reachable
      - Cover, 12
+   * - SYNC ``drive``
+     - ``odc_sync`` drives its channels as the channel proofs assume. An
+       activation loads SYNC0 only while it is stopped and nothing stops it
+       then. An activation of a running SYNC1 stops it, never with a kept
+       check. A SYNC1 load without an activation is a base load of a free
+       channel outside a step clock and outside single-shot mode, with no
+       stop. Register writes, steps, times, grants and results are free,
+       but for a sequencer that grants only requests and answers only open
+       jobs
+     - Unbounded (k-induction at 4)
    * - Servo ``prove``
      - Every change of the trim within the slew limit of its command, the trim
        within ±4,026,531 and within a clamp it was inside, the integrator
@@ -1272,34 +1291,44 @@ lead of every checked target that is not yet armed, and the state of the
 output pipeline. The mode can change at each load, and loads do not advance
 the target.
 
-An activation can come in any clock, and so in the clock of any result of
-any job. It loads the channel, stops it, or meets it stopped. It loads a
-running channel only while no pulse is high, falling or rising, as when a
-single-shot SYNC1 runs on after SYNC0 has stopped. A model in the
-harness follows each job from its request to its last result by the
-handshake alone, and marks it old when an activation finds it requested. No
-result of an old job, and no result in the clock of an activation, reports a
-late target, shows a new target or passes its check, and none changes the
+An activation can come in any clock, and so in the clock of any result of any
+job. It meets the channel stopped, or it stops the channel and may load it
+again in the same clock. This is how the generator drives SYNC1
+(specification, section SYNC generator, subsection SYNC1). Every write of
+``SYNC_CTRL`` while SYNC0 is off stops a single-shot SYNC1 that still runs,
+and an activation with ACT1 loads it in the same clock. The proofs therefore
+take in an activation in every mode while a pulse of the earlier activation is
+high, armed to fall, or placed and not yet at the output, with acknowledges
+and steps before it as the other inputs allow. A running channel may stop only
+after a stop, a stop that keeps a check, a late target or a reset, or in
+single-shot mode after the fall hit or a step that follows its one rise, so a
+pulse lost to a fall of the earlier activation fails the proof. With fine
+codes the placement errors are zero in the clock after every activation. A
+model in the harness follows each job from its request to its last result by
+the handshake alone, and marks it old when an activation finds it requested.
+No result of an old job, and no result in the clock of an activation, reports
+a late target, shows a new target or passes its check, and none changes the
 target or the compare values of the fall in the next clock. No request rises
-while an old job is in flight. The harness also asserts that the channel
-marks an old job as discarded, which closes the induction.
+while an old job is in flight. The harness also asserts that the channel marks
+an old job as discarded, which closes the induction.
 
 ``sync1_coarse`` and ``sync1_fine`` drive the channel as SYNC1 is driven. A
 load is a base, and the job advances it by the shift. After a target has
-fired, the next base can load while the output runs. Shift and width change
-at a load, and once the target of that load has passed its first check they
-can change in any clock, as an update at a SYNC0 target changes them, while
-the pulse keeps the width of its load. A base that loads while a pulse waits
-for its fall gives a target at least one guard interval after that fall. The
-refused configurations of the specification and the sequencer budget keep
-every update out of the clocks from a load to the first passed check of its
-target, and ``a_config_held_to_advance`` in ``odc_sync_chan`` checks this in
-every simulation. The modelled target is the base plus the shift, and the
-properties are those of ``coarse`` and ``fine``.
+fired, the next base can load while the output runs, and any base load may
+keep the check of a step, as a base load does that a step held back for one
+clock. Shift and width change at a load, and once the target of that load has
+passed its first check they can change in any clock, as an update at a SYNC0
+target changes them, while the pulse keeps the width of its load. A base that
+loads while a pulse waits for its fall gives a target at least one guard
+interval after that fall. The refused configurations of the specification and
+the sequencer budget keep every update out of the clocks from a load to the
+first passed check of its target, and ``a_config_held_to_advance`` in
+``odc_sync_chan`` checks this in every simulation. The modelled target is the
+base plus the shift, and the properties are those of ``coarse`` and ``fine``.
 
-``reach``, ``reach_cycle`` and ``sync1_reach`` shorten the guard to 16 ns and
-grant every request in its clock, so that a whole cycle fits in their depth.
-They only show that the harness reaches these states.
+``reach``, ``reach_cycle``, ``sync1_reach`` and ``sync1_reach_fine`` shorten
+the guard to 16 ns and grant every request in its clock, so that a whole cycle
+fits in their depth. They only show that the harness reaches these states.
 
 Faults planted on copies of ``odc_sync_chan`` make the proofs fail: a rise
 compare that a step does not disarm, a rise that requests a check of the same
@@ -1313,9 +1342,11 @@ still passes a check result in the clock of an activation fails ``coarse``
 and ``sync1_coarse`` in their induction steps, on the rule of old results.
 These runs are not part of ``make formal``.
 
-Every property of the SYNC channel proofs but one, which the compare's own
-logic makes true, is also a concurrent assertion at the end of
-``odc_sync_chan`` and runs in every test of the SYNC generator and the line.
+Every property of the SYNC channel proofs but three is also a concurrent
+assertion at the end of ``odc_sync_chan`` and runs in every test of the SYNC
+generator and the line. The compare's own logic makes the first of the three
+true. The other two, no stop without a cause and the placement errors after
+an activation, are checked by the proofs alone.
 
 .. list-table::
    :header-rows: 1
@@ -1347,6 +1378,13 @@ logic makes true, is also a concurrent assertion at the end of
    * - A rise compare hits only while armed
      - None, true by the compare's logic. ``a_one_rise_per_target`` checks
        at most one rise hit for each checked target
+   * - A running channel stops only after a stop, a late target, a reset, or
+       the fall hit or a step that follows the one rise of a single-shot load
+     - None
+   * - A fine code only in a clock in which the output changes
+     - ``a_code_with_edge``
+   * - With fine codes, placement errors of zero after every activation
+     - None
    * - Without fine codes, the rise in the first clock at or past the target
      - ``a_rise_at_first_edge_past_target``
    * - With fine codes, the hit 479 to 959 units ahead of the target
@@ -1358,14 +1396,58 @@ logic makes true, is also a concurrent assertion at the end of
      - ``a_old_result_ignored``, ``a_old_result_keeps_target``,
        ``a_old_result_keeps_fall``, ``a_new_request_after_old_job``
 
+What the SYNC proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel proofs take one channel at full size, and ``drive`` proves on
+``odc_sync`` the rules that they assume for activations, stops and loads.
+The following limits remain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Reason
+   * - The rest of ``odc_sync`` is checked by simulation only: the divider,
+       the choice of SYNC1 bases, updates, the status bits and the
+       interrupts
+     - The proofs cover the channel, where the edges are made. The SYNC unit
+       and top-level tests check the rest against the reference model, and
+       ``a_base_follows_sync1``, ``a_write_drops_leftover_sync1`` and
+       ``a_held_base_loads`` run in every test of the SYNC generator
+   * - A SYNC1 base that loads while a pulse waits for its fall gives a
+       target at least one guard interval after that fall
+     - The refused configurations keep the cycle at or above the width plus
+       the shift plus 352 ns (specification, section SYNC generator,
+       subsection Refused configurations). ``drive`` does not carry the
+       arithmetic of the configuration check
+   * - Cycle and width pass the configuration checks at every load and
+       update. The shift and width of SYNC1 stay fixed from a load until its
+       target has passed its first check
+     - The refused configurations give the first, and with the sequencer
+       budget the second. ``a_config_held_to_advance`` checks the second in
+       every simulation
+   * - The stand-in sequencer grants within ``SEQ_BUDGET`` - 5 clocks of a
+       request and returns T, E and R in the three clocks after the grant
+     - The sequencer proofs give this bound
+   * - The cover tasks use a 16 ns guard and grants in the request clock
+     - At the 256 ns guard a cycle takes more than 130 clocks, beyond the
+       depth of a cover. The proofs run at full size
+
+Where it costs nothing, the harness is wider than the generator. For
+example, it lets an activation stop and load a running SYNC0, which the
+generator never does, and it lets any SYNC1 base load keep the check of a
+step, where the generator does so only for a base load that a step held
+back for one clock.
+
 Engines and run times
 ~~~~~~~~~~~~~~~~~~~~~
 
 Each task of ``make formal`` runs on one core, and ``dv/formal/proofs.list``
 starts the longest first. The table gives the engine of each task and its
-processor time in the last full run (``JOBS=2`` on two cores of a loaded
-machine, the ``Elapsed process time`` that SymbiYosys reports). Tasks under
-10 s are left out.
+processor time in the last full run (``JOBS=2`` on two cores of a machine
+shared with other jobs, the ``Elapsed process time`` that SymbiYosys
+reports). Tasks under 10 s are left out.
 
 .. list-table::
    :header-rows: 1
@@ -1373,52 +1455,55 @@ machine, the ``Elapsed process time`` that SymbiYosys reports). Tasks under
    * - Task
      - Engine
      - Time
-   * - SYNC ``reach_cycle``
-     - ``smtbmc bitwuzla``
-     - 314 s
    * - SYNC ``place``
      - ``abc dc2; pdr``
-     - 270 s
+     - 183 s
    * - Sequencer ``spaced``
      - ``abc pdr``
-     - 207 s
-   * - SYNC ``place_wide``
-     - ``abc dc2; pdr``
-     - 169 s
+     - 133 s
    * - SYNC ``fine``
      - ``smtbmc bitwuzla``
-     - 168 s
+     - 96 s
+   * - SYNC ``place_wide``
+     - ``abc dc2; pdr``
+     - 89 s
    * - SYNC ``sync1_fine``
      - ``smtbmc bitwuzla``
-     - 121 s
-   * - SYNC ``sync1_reach``
+     - 67 s
+   * - SYNC ``reach_cycle``
      - ``smtbmc bitwuzla``
-     - 113 s
+     - 52 s
    * - SYNC ``coarse``
      - ``smtbmc yices``
-     - 87 s
+     - 49 s
+   * - SYNC ``sync1_reach``
+     - ``smtbmc bitwuzla``
+     - 46 s
    * - Sequencer ``prove``
      - ``abc pdr``
-     - 70 s
-   * - SYNC ``sync1_coarse``
-     - ``smtbmc bitwuzla``
-     - 62 s
-   * - Sequencer LATCH operand ``prove``
-     - ``smtbmc bitwuzla``
-     - 30 s
-   * - Servo ``prove``
-     - ``smtbmc yices``
-     - 25 s
-   * - Time base ``prove``
-     - ``smtbmc bitwuzla``
-     - 23 s
+     - 45 s
    * - SYNC ``reach``
      - ``smtbmc bitwuzla``
-     - 19 s
+     - 38 s
+   * - Time base ``prove``
+     - ``smtbmc bitwuzla``
+     - 35 s
+   * - SYNC ``sync1_reach_fine``
+     - ``smtbmc bitwuzla``
+     - 34 s
+   * - SYNC ``sync1_coarse``
+     - ``smtbmc bitwuzla``
+     - 26 s
+   * - Sequencer LATCH operand ``prove``
+     - ``smtbmc bitwuzla``
+     - 20 s
+   * - Servo ``prove``
+     - ``smtbmc yices``
+     - 14 s
 
 The sequencer proofs ``prove`` and ``spaced`` run on ``abc pdr``, which proves
-their assertions without a depth. Run one after the other on one core, with
-the machine less loaded than in the full run, ``prove`` took 81 s on PDR
+their assertions without a depth. Run one after the other on one core,
+``prove`` took 81 s on PDR
 against 309 s with k-induction at 48 on ``smtbmc yices``, and ``spaced`` took
 220 s against 255 s. In another run PDR took 93 s and 162 s, so the time of a
 PDR proof varies between runs. The invariants of the harness are still
@@ -1431,7 +1516,7 @@ PDR still finds a bound that is one clock short.
 tasks and the short tasks keep the engines that they were written with.
 
 The whole list with ``JOBS=2``, and the SYNC placement check beside it, took
-1,244 s on two cores of the loaded machine.
+542 s on the two cores of that run.
 
 Coverage
 --------
