@@ -1353,11 +1353,9 @@ still passes a check result in the clock of an activation fails ``coarse``
 and ``sync1_coarse`` in their induction steps, on the rule of old results.
 These runs are not part of ``make formal``.
 
-Every property of the SYNC channel proofs but three is also a concurrent
+Every property of the SYNC channel proofs but one is also a concurrent
 assertion at the end of ``odc_sync_chan`` and runs in every test of the SYNC
-generator and the line. The compare's own logic makes the first of the three
-true. The other two, no stop without a cause and the placement errors after
-an activation, are checked by the proofs alone.
+generator and the line. The compare's own logic makes that one true.
 
 .. list-table::
    :header-rows: 1
@@ -1391,11 +1389,11 @@ an activation, are checked by the proofs alone.
        at most one rise hit for each checked target
    * - A running channel stops only after a stop, a late target, a reset, or
        the fall hit or a step that follows the one rise of a single-shot load
-     - None
+     - ``a_stop_has_cause``
    * - A fine code only in a clock in which the output changes
      - ``a_code_with_edge``
    * - With fine codes, placement errors of zero after every activation
-     - None
+     - ``a_errors_cleared_at_activation``
    * - Without fine codes, the rise in the first clock at or past the target
      - ``a_rise_at_first_edge_past_target``
    * - With fine codes, the hit 479 to 959 units ahead of the target

@@ -625,6 +625,10 @@ module odc_sync_chan
   // Compute the wide differences inside the consequents, so the simulator
   // evaluates them only in the clocks in which the antecedent holds
   if (FINE_EN) begin : g_assert_fine
+    a_errors_cleared_at_activation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_discard |=> (g_fine.u_place.err_rise_r == '0) && (g_fine.u_place.err_fall_r == '0));
+
     a_rise_hit_one_tick_ahead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rise_hit |-> ((TS_W'({target_r, TS_FRAC_W'(0)} - {i_time.ns, i_time.frac[FRAC_W-1-:TS_FRAC_W]}
@@ -860,6 +864,13 @@ module odc_sync_chan
       end
     end
   end
+
+  // A running channel stops only for a stop, a late target, or the fall hit
+  // or a step after the one pulse of a single-shot load
+  a_stop_has_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_r && !run_nxt |->
+    i_stop || i_stop_keep_check || late || (i_single && sva_fired_r && (fall_hit || i_step)));
 
   // Mark a target unchecked from a load or a step to the check after it
   always_ff @(posedge i_clk) begin
