@@ -1214,7 +1214,9 @@ exhaustive check of the SYNC placement rule.
        channel outside a step clock and outside single-shot mode, with no
        stop. Register writes, steps, times, grants and results are free,
        but for a sequencer that grants only requests and answers only open
-       jobs
+       jobs. The same rules run in every simulation as
+       ``a_start0_loads_stopped_sync0``, ``a_start0_stops_running_sync1`` and
+       ``a_sync1_load_of_free_channel``
      - Unbounded (k-induction at 4)
    * - Servo ``prove``
      - Every change of the trim within the slew limit of its command, the trim

@@ -581,6 +581,19 @@ module odc_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load1 && !start1 |-> sync1_on_r && base_valid_r && !first1_r);
 
+  // Drive the channels as their proofs assume
+  a_start0_loads_stopped_sync0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start0 |-> !run0 && !stop0);
+
+  a_start0_stops_running_sync1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start0 |-> !(late0 && !stop1) && (!run1 || stop1));
+
+  a_sync1_load_of_free_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load1 && !start0 |->
+    run1 && free1 && !stop1 && !late0 && !i_step && (act_mode_r != MODE_SINGLE));
+
   // SYNC1 starts only together with SYNC0: SYNC1 runs first in the clock in
   // which SYNC0 does
   logic sva_run0_q;
