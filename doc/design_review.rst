@@ -455,9 +455,9 @@ and the RTL was fixed and laid out again for them.
        output but leaves the fall armed, so a fine code shows at the old
        falling target without an edge, and the new first rise waits for it.
      - Medium
-     - The fix of SG-1 ends the pulse at the write, and an acknowledge that
-       drops the output also disarms its fall. An assertion checks that no
-       fall is armed in acknowledged mode.
+     - The fix of SG-1 ends the pulse at the write, so an acknowledge never
+       meets an armed fall. The assertion ``a_no_fall_in_ack_mode`` checks
+       that no fall is armed in acknowledged mode.
      - ``sync1_ack_after_single_def`` and ``_nofine``,
        ``sync_unit_ack_reactivate`` and ``_nofine``, and a check in every
        ``sync1_*`` test and in the SYNC unit testbench that a fine code shows

@@ -307,8 +307,7 @@ module odc_sync_chan
       end
     end
     if (ack_drop) begin
-      fall_armed_nxt = 1'b0;
-      high_nxt       = 1'b0;
+      high_nxt = 1'b0;
     end
 
     // Raise a pending request and take the time with it
