@@ -331,19 +331,20 @@ is the specification's.
   defeating sequence of ideal edges at 21 units. The case of the requirements (a slew limit of 2,000 at
   125 µs, 7.95 units) is met and measured by `line_jitter_def`, and the specification lists the slew limits
   that meet the target.
-- The SYNC proofs of one rise per cycle (`make formal`) load the channel only while it is stopped or, at an
-  activation, while no pulse is high, falling or rising, and the SYNC1 proofs assume that the shift and width
-  do not change from a load until its target passes its first check and that a base loaded during a pulse
-  lands a guard interval after its fall. The refused
-  configurations and the sequencer's bound give both, and `a_config_held_to_advance` checks the first in
-  every simulation, but no proof covers them at the level of the whole SYNC generator. The whole-cycle cover runs without fine codes,
-  because with them it took over 6 minutes.
-- A new SYNC1 target can fall before the fall of a single-shot SYNC1 pulse that still runs after SYNC0 has
-  stopped, when an activation with a short start and shift lands during that pulse (for example a width of
-  100,000 ns, a shift of 3,000 ns, then an activation with the start 1,000 ns ahead and shift 0). The rise is
-  armed only after the old fall and comes late, and the SYNC1 assertions of the channel fire in the SYNC unit
-  testbench. The specification gives no rule for this case, no refused configuration prevents it, and the RTL
-  is unchanged. The SYNC proofs exclude it (a load only while no pulse is high, falling or rising).
+- The SYNC channel proofs (`make formal`) take an activation in every mode while a pulse of the earlier
+  activation is high, armed to fall or placed and not yet at the output, and the `drive` proof shows that
+  `odc_sync` drives its channels as the channel proofs assume. The rest of `odc_sync` (the divider, the choice
+  of SYNC1 bases, updates, the status bits and the interrupts) is checked by simulation only. The SYNC1 proofs
+  also assume that the shift and width do not change from a load until its target passes its first check, and
+  that a base loaded during a pulse lands a guard interval after its fall. The refused configurations and the
+  sequencer's bound give both, and `a_config_held_to_advance` checks the first in every simulation, but no
+  proof carries the arithmetic of the configuration check (Otley-DC verification, section Proofs, subsection
+  What the SYNC proofs leave out). The whole-cycle cover runs without fine codes, because with them it took
+  over 6 minutes.
+- No test writes `SYNC_CTRL` with ACT0 clear after a step and before the SYNC0 check of that step has ended,
+  while the SYNC1 check that the step requested is still in flight. The specification ignores the result of
+  a check after a deactivation (section SYNC generator, Requests that meet), and a reading of the SYNC model
+  suggests that it would still set LATE1 there. The case was not run.
 - Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,995 against 1,700),
   the port latches (920 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
