@@ -142,24 +142,25 @@ release 1.2 took 81 minutes.
 
 ### Area and timing
 
-Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth` on commit 478777b.
+Synthesis at the ASAP7 slow corner (RVT cells, 1.875 ns clock), measured with `make synth` on commit 62299c7.
 "Ideal" is the synthesis report's worst slack with ideal clocks and wires by fan-out before repair, and
 "estimate" is the tool's own slack with its estimate of the layout. Synthesis aims at 98% of the clock period
 (`tools/README.rst`), so 37.5 ps of every path is kept in reserve instead of traded for area.
 
 | Build | Cells | Registers | Target | Worst slack, ideal | Estimate |
 |---|---|---|---|---|---|
-| Default | 22,075 | 4,958 | 25,000 | +33.1 ps | met, 42 ps to spare |
+| Default | 22,209 | 4,959 | 25,000 | +26.8 ps | met, 42 ps to spare |
 | Minimal | 11,062 | 2,406 | 12,000 | +28.2 ps | met, 38 ps to spare |
 
-The PTP time domain adds 2,460 cells to the default build against its allowance of 2,600: the default
-build had 19,615 cells in `make synth` on the tree before the addition, and the `no_ptp` build of this commit
-has 19,558 (`make synth-no_ptp`). Most of it is the second counter (1,274 cells), the pair (494), the PTP registers (351), the
+On commit 478777b, where it was added, the PTP time domain took 2,460 cells of the default build against its
+allowance of 2,600: the default build had 19,615 cells in `make synth` on the tree before the addition, and
+the `no_ptp` build of that commit had 19,558 (`make synth-no_ptp`). Most of it is the second counter (1,274 cells), the pair (494), the PTP registers (351), the
 second staging and snapshot of the host interface and the LATCH domain multiplexers. The two counters share
 the time base's request staging.
 
-The worst path of the default build with ideal clocks runs in the SYNC generator from the pulse width
-register to the rise event, and the path that sets its layout estimate runs in the sequencer. The worst path
+The worst path of the default build, with ideal clocks and in the layout estimate, runs in the PTP counter
+from its fraction into the landing upper word, and the next in the estimate runs in the SYNC generator from
+the pulse width register to the falling compare value of SYNC1. The worst path
 of the minimal build runs from the registered request of the register path into the staged carry of the
 time base. A LOAD of the time base stages its value past the addend adder, so no address decode sits in
 front of the carry chain, and the PTP block is told apart by one address bit behind the adder in the same
@@ -175,16 +176,15 @@ netlists are proved equal to their RTL.
 
 | Build | Cells after layout | Setup WC / BC | Hold WC / BC | Utilization | Wire length | DRC, unrouted |
 |---|---|---|---|---|---|---|
-| Default | 24,807 (1,333 hold buffers) | +162.3 / +805.5 ps | +46.8 / +10.5 ps | 48.9% | 146,611 µm | 0, 0 |
+| Default | 24,892 (1,271 hold buffers) | +202.2 / +773.5 ps | +47.3 / +10.0 ps | 48.6% | 147,510 µm | 0, 0 |
 | Minimal | 12,141 (568 hold buffers) | +189.7 / +841.2 ps | +52.4 / +12.2 ps | 48.2% | 59,460 µm | 0, 0 |
 
 The worst setup path of the default layout at WC runs in the PTP counter from its fraction into the landing
-upper word (+162.3 ps), with the same path of the time base's counter next (+166.3 ps).
+upper word (+202.2 ps), with the same path of the time base's counter next (+217.0 ps).
 
 The gate-level runs (`make gls`, part of `make pnr`) start both synthesized netlists from unknown register
-values. On commit 3351014 `host_reset_values`, `host_random_dg` and `frame_main_path` pass on both
-netlists, with no control output unknown after reset. The netlists are those of commit 478777b, because no
-RTL changed between the two commits.
+values. On commit 62299c7 `host_reset_values`, `host_random_dg` and `frame_main_path` pass on both
+netlists, with no control output unknown after reset.
 
 The clock uncertainty is 50 ps for setup and 20 ps for hold, because jitter does not enter a hold check
 between two edges of one clock and the skew comes from the propagated clock after clock-tree synthesis. With
@@ -196,16 +196,16 @@ LATCH unit has no inputs and the PTP unit only its register decode.
 
 | Unit | Default | Minimal | Guide (minimal core plus features) |
 |---|---|---|---|
-| Time base (with its counter and the shared request staging) | 1,889 | 1,821 | 1,900 |
-| Host interface (regs, irq) | 1,826 | 1,475 | 2,100 |
-| Arithmetic sequencer (with its table) | 2,142 | 1,995 | 1,700 |
+| Time base (with its counter and the shared request staging) | 1,892 | 1,809 | 1,900 |
+| Host interface (regs, irq) | 1,815 | 1,482 | 2,100 |
+| Arithmetic sequencer (with its table) | 2,128 | 1,995 | 1,700 |
 | Port receive latches (with gigabit ports and cable redundancy in the default build) | 3,897 | 920 | 250, plus 1,800 for ports 1 to 3 |
 | Time-datagram engine | 2,148 | 1,962 | 1,300 |
-| SYNC generator | 4,058 | 1,634 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
+| SYNC generator | 4,117 | 1,645 | 1,200, plus 1,600 for SYNC1 and 300 for fine codes |
 | Drift servo | 1,225 | 1,225 | 1,400 |
 | Lock and holdover monitor | 1,849 | 1,827 | 650, plus 300 for holdover |
 | LATCH unit | 2,269 | 8 | 2,500 for both inputs |
-| PTP time domain (registers, pair, second counter) | 2,119 | 7 | 2,600 for the whole addition |
+| PTP time domain (registers, pair, second counter) | 2,122 | 7 | 2,600 for the whole addition |
 
 ### Coverage
 
@@ -348,22 +348,25 @@ is the specification's.
 - Unit areas over their guides in the minimal build (`make synth`): the sequencer (1,995 against 1,700),
   the port latches (920 against 250, because the specification needs both the frame slot, which holds the
   frame's local time for a datagram arm later in the frame, and `RX0`, and the unit border of the register
-  decode stops optimization), the datagram engine (1,962 against 1,300) and the monitor (1,827 against 950,
-  most of it in its configuration registers). Both builds are within their totals. In the default build the
+  decode stops optimization), the datagram engine (1,962 against 1,300), the SYNC generator (1,645 against
+  1,200) and the monitor (1,827 against 950, most of it in its configuration registers). In the default build
+  the same units are over theirs, the SYNC generator with 4,117 against 3,100. Both builds are within their
+  totals. In the default build the
   time pair takes 494 cells against its guide of 320 within the PTP allowance (144
   capture flops with enables and a 14-flop delay line), and the PTP domain as a whole stays within its 2,600.
-- The margin of the worst slack with ideal clocks (+33.1 ps and +28.2 ps, `make synth`) comes from the
+- The margin of the worst slack with ideal clocks (+26.8 ps and +28.2 ps, `make synth`) comes from the
   synthesis reserve of 2% of the clock period. Synthesis trades any spare time for area until its own layout
   estimate just meets the clock, so without the reserve the worst slack lands within a few picoseconds of
   zero, and any change of the source moves these figures by tens of picoseconds (the last
   fixes of release 1.2 took the default build from +60.1 ps to +20.3 ps and the minimal build from +30.2 ps
-  to +57.5 ps). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the minimal
-  build. The layout has 162 ps and 190 ps of setup slack at WC (`make pnr`).
+  to +57.5 ps, and a one-term change of the SYNC channel took the minimal build from +28.2 ps to -0.1 ps
+  until it was dropped). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the
+  minimal build. The layout has 202 ps and 190 ps of setup slack at WC (`make pnr`).
 - The gate-level runs use functional cell models without timing, two host tests and one frame test
   (`make gls`). The other frame tests are not run on the netlists.
 - After layout the minimal build has 12,141 cells (`make pnr`), hold buffers, tap cells and port buffers
-  included, which is above the 12,000 of the area target, and the default build has 24,807, within 193 cells
-  of 25,000. The target counts synthesized cells (`make synth`, 11,062 and 22,075).
+  included, which is above the 12,000 of the area target, and the default build has 24,892, within 108 cells
+  of 25,000. The target counts synthesized cells (`make synth`, 11,062 and 22,209).
 - `make coverage` builds the testbench without assertions, because in Verilator they add about three
   quarters to a run. The assertions run in every entry of `make test`.
 - Handshakes, invariants and the properties that a proof also covers are concurrent assertions, and they take
