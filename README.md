@@ -359,8 +359,7 @@ is the specification's.
   estimate just meets the clock, so without the reserve the worst slack lands within a few picoseconds of
   zero, and any change of the source moves these figures by tens of picoseconds (the last
   fixes of release 1.2 took the default build from +60.1 ps to +20.3 ps and the minimal build from +30.2 ps
-  to +57.5 ps, and a one-term change of the SYNC channel took the minimal build from +28.2 ps to -0.1 ps
-  until it was dropped). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the
+  to +57.5 ps). On a tree of release 1.2 the reserve cost 299 cells in the default build and 8 in the
   minimal build. The layout has 202 ps and 190 ps of setup slack at WC (`make pnr`).
 - The gate-level runs use functional cell models without timing, two host tests and one frame test
   (`make gls`). The other frame tests are not run on the netlists.
