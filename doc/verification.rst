@@ -1768,13 +1768,14 @@ Results
 ~~~~~~~
 
 Measured with ``make coverage`` within ``make ci`` (six job slots) on commit
-7edee50: the 40 entries of the subset pass, and 158 of 158 cover points are
-hit. The eight builds took 469 s and the entries 132 s of one core each,
-106 s of it for ``servo_holdover_long_def``. The subset was picked on the
-same tests from the per-entry data of a run of every candidate: 400 entries
-that pass, and the two entries of ``frame_status_clear_done``, which failed
-as known issues on that commit and gave no data. The subset hits every line
-and every branch of the merged data, so no candidate left out can add to it.
+637924c: the 40 entries of the subset pass, and 158 of 158 cover points are
+hit. The eight builds took 542 s and the entries 280 s of one core each,
+218 s of it for ``servo_holdover_long_def``. The subset was picked on commit
+7edee50 from the per-entry data of a run of every candidate of that commit:
+400 entries that pass, and the two entries of ``frame_status_clear_done``,
+which then failed as known issues and gave no data. On commit 637924c the
+subset still hits every line and every branch of the merged data, so no
+candidate left out, the entries added since included, can add to it.
 The lines that would stay unhit are the constant functions that fill the
 sequencer's 100 Mb/s and gigabit tables during elaboration, which never run
 in simulation, and they are excluded. The assertion sections of the units, with
@@ -1787,16 +1788,16 @@ their helper registers, are not counted (``coverage_off``).
      - Lines
      - Branches
    * - Default
-     - 2,037 of 2,046 (99.6%)
+     - 2,039 of 2,048 (99.6%)
      - 774 of 785 (98.6%)
    * - Minimal
-     - 1,306 of 1,623 (80.5%)
+     - 1,308 of 1,625 (80.5%)
      - 412 of 525 (78.5%)
    * - Unit testbenches
-     - 678 of 693 (97.8%)
-     - 267 of 290 (92.1%)
+     - 681 of 695 (98.0%)
+     - 268 of 290 (92.4%)
    * - All builds merged, against 90%
-     - 2,046 of 2,046 (100.0%)
+     - 2,048 of 2,048 (100.0%)
      - 785 of 785 (100.0%)
 
 Verilator differences
@@ -1933,7 +1934,7 @@ the job's folder. Each proof setup was checked against a planted fault that is
 not equivalent, which it rejects. Every other row is killed by its tests, and
 no row is waived.
 
-Run by ``make mutants`` within ``make ci`` (six job slots) on commit 7edee50,
+Run by ``make mutants`` within ``make ci`` (six job slots) on commit 637924c,
 all 76 rows pass: 69 are killed by their tests and 7 are proved equivalent.
 M79 left the table when the datagram engine's staged-commit fix replaced its
 line.
@@ -2172,18 +2173,19 @@ of one core each and the other test entries 1,574 s. The longest runs were
 243 s. Every check of a line run stays, so the line runs set the floor of the
 suite's time: about 5,000 s of one core, which two cores share with the rest.
 
-On commit 7edee50, on another 8-core machine that ran the simulations about
-2.3 times as fast, a ``.ci/run`` on six cores and one on the other two cores
+On commit 637924c, on an 8-core machine that ran the simulations at about the
+speed of the first, a ``.ci/run`` on six cores and one on the other two cores
 started together. On six cores the targets ended after these wall times:
-``elab`` 492 s, ``lint`` 505 s, ``formal`` 656 s, ``coverage`` 710 s,
-``mutants`` 859 s and ``test`` 872 s, and its processes took 4,078 s of
-processor time. On two cores they ended after 784 s, 787 s, 1,853 s,
-1,932 s, 2,233 s and 2,331 s, with 4,101 s of processor time. The line
-entries took 2,164 s of one core each in the six-core run and the other test
-entries 887 s. The longest runs were ``line_jitter_def`` (483 s),
-``line_ring_break_def`` (455 s), ``line_ring_master_def`` (339 s),
-``sync_jitter_def`` (246 s) and ``line_accuracy_def`` (170 s, with the PTP
-stack on follower 2). The coverage builds took 469 s and its entries 132 s.
+``elab`` 857 s, ``lint`` 859 s, ``formal`` 1,275 s, ``coverage`` 1,452 s,
+``mutants`` 1,586 s and ``test`` 1,804 s, and its processes took 8,197 s of
+processor time. On two cores they ended after 1,505 s, 1,507 s, 3,462 s,
+3,861 s, 4,368 s and 4,604 s, with 8,325 s of processor time, within the
+80 minutes of the aim by 3 minutes. The line entries took 4,620 s of one
+core each in the six-core run and the other test entries 1,798 s. The
+longest runs were ``line_jitter_def`` (1,224 s), ``line_ring_master_def``
+(685 s), ``line_ring_break_def`` (657 s), ``sync_jitter_def`` (522 s) and
+``line_accuracy_gbe`` (393 s). The coverage builds took 542 s and its entries
+280 s.
 
 A compiler cache does not shorten the coverage builds. With ccache as
 Verilator's ``OBJCACHE`` and an empty cache, the top-level coverage builds of

@@ -131,14 +131,14 @@ processes of the run, as `time` counts it.
 
 | Cores | Tree | Wall time | Processor time | Result |
 |---|---|---|---|---|
-| 6 | commit 7edee50 (after which only documents changed) | 15 minutes (872 s) | 4,078 s | every target passed: 530 of 530 tests (the two known failing entries of `frame_status_clear_done` failed as listed), 40 of 40 coverage entries, 26 proof tasks with the SYNC placement check, 76 of 76 mutant rows (69 killed, 7 proved equivalent, none waived), lint and the structural checks |
-| 2 | commit 7edee50, started with the six-core run on the other six cores | 39 minutes (2,331 s) | 4,101 s | the same as the six-core run |
+| 6 | commit 637924c (after which only documents changed) | 30 minutes (1,804 s) | 8,197 s | every target passed: 554 of 554 tests, 40 of 40 coverage entries, 28 proof tasks with the SYNC placement check, 76 of 76 mutant rows (69 killed, 7 proved equivalent, none waived), lint and the structural checks |
+| 2 | commit 637924c, started with the six-core run on the other six cores | 77 minutes (4,604 s) | 8,325 s | the same as the six-core run |
 
-Both runs were made on a machine that ran the simulations about 2.3 times as fast as the one on which
-release 1.2 was measured (`line_jitter_def` took 483 s and 582 s, against 1,112 s and 1,551 s there), so
-the figures of one machine do not carry over to another. On that earlier machine a six-core run of release
-1.2's tree took 67 minutes and 13,361 s of processor time, and a two-core run of a tree with the fixes of
-release 1.2 took 81 minutes.
+Both runs were made on a machine that ran the simulations at about the speed of the one on which release
+1.2 was measured (`line_jitter_def` took 1,224 s and 1,403 s, against 1,112 s and 1,551 s there), so the
+figures of one machine do not carry over to another. On the machine of release 1.2 a six-core run of its tree
+took 67 minutes and 13,361 s of processor time, and a two-core run of a tree with the fixes of release 1.2
+took 81 minutes.
 
 ### Area and timing
 
@@ -210,10 +210,10 @@ LATCH unit has no inputs and the PTP unit only its register decode.
 ### Coverage
 
 Line and branch coverage of the RTL in Verilator 5.052, measured with `make coverage` within `make ci` (six
-job slots) on commit 7edee50. The run takes the 40 entries of `dv/coverage/subset.list`, which
-`dv/coverage/select_subset.py` picked from a run of all 400 passing candidate entries of the same tests
-because together they hit every line, branch and cover point bin that the candidates hit (the rule and the
-candidates are in Otley-DC verification, section Coverage). There are four exclusions, each with its reason
+job slots) on commit 637924c. The run takes the 40 entries of `dv/coverage/subset.list`, which
+`dv/coverage/select_subset.py` picked on commit 7edee50 from a run of all 400 passing candidate entries
+because together they hit every line, branch and cover point bin that the candidates hit, and they still hit
+every one of the merged data (the rule and the candidates are in Otley-DC verification, section Coverage). There are four exclusions, each with its reason
 in `dv/coverage/exclusions.txt`. All 158 cover points of the test plan are hit, among them every SYNC mode
 and the past-start rule, both LATCH modes on both edges of both inputs, every monitor state and transition,
 the reference lost for 1,000 cycles and returning with a step (`servo_holdover_long_def`), every `DG_STATUS`
@@ -225,9 +225,9 @@ of another build hits.
 
 | Build | Lines | Branches |
 |---|---|---|
-| Default | 2,037 of 2,046 (99.6%) | 774 of 785 (98.6%) |
-| Minimal | 1,306 of 1,623 (80.5%) | 412 of 525 (78.5%) |
-| All builds and unit testbenches merged, target 90% | 2,046 of 2,046 (100.0%) | 785 of 785 (100.0%) |
+| Default | 2,039 of 2,048 (99.6%) | 774 of 785 (98.6%) |
+| Minimal | 1,308 of 1,625 (80.5%) | 412 of 525 (78.5%) |
+| All builds and unit testbenches merged, target 90% | 2,048 of 2,048 (100.0%) | 785 of 785 (100.0%) |
 
 ### Three-node line
 
@@ -418,15 +418,13 @@ is the specification's.
 - A node whose port k is slower than its port 0 stores a returning frame before it forwards it upstream, and
   that time lands in the upstream node's loop difference. The line's master takes it from its own model of
   the frame length, and no forwarding constant covers it.
-- `make ci` on two cores took 39 minutes on commit 7edee50, within the 80 minutes of the aim (see Measured
-  results), on a machine that runs the simulations about 2.3 times as fast as the one on which release 1.2
-  was measured. There a two-core run of an earlier tree took 81 minutes. The suite now takes about 4,100 s
-  of processor time, so two cores of a machine as slow as that one would need about 80 minutes or more. That
-  figure is an estimate, not a measurement. Every test, proof task, mutant row and lint and structural check
-  stays, and the line runs take about half of the processor time.
-- `line_jitter_def` is the longest run of `make ci`: 483 s in the six-core run and 582 s in the two-core run
-  (1,112 s and 1,551 s on the earlier machine). The wall-clock time-out of a test entry was raised from
-  1,800 s to 3,600 s for it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated
+- `make ci` on two cores took 77 minutes on commit 637924c, within the 80 minutes of the aim by 3 minutes
+  (see Measured results), on a machine about as fast as the one on which release 1.2 was measured. A slower
+  two-core machine would miss the aim. Every test, proof task, mutant row and lint and structural check
+  stays, and the line runs take more than half of the processor time (4,620 s of one core each in the
+  six-core run).
+- `line_jitter_def` is the longest run of `make ci`: 1,224 s in the six-core run and 1,403 s in the two-core
+  run. The wall-clock time-out of a test entry was raised from 1,800 s to 3,600 s for it, and the cycle watchdogs of the testbenches stop a run that hangs in simulated
   time.
 - Joining line runs that share a setup was tried and not taken. Lock, accuracy and ref_rw in one run, and
   the same at 1 Gb/s, saved about 3% of the simulated cycles, because the setup takes about 8 cycles and a
