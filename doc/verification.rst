@@ -70,8 +70,9 @@ edges:
        step, a single-shot SYNC1 that runs on after SYNC0 has stopped when
        ``SYNC_CTRL`` is written with ACT0 clear, refused, or activating in
        every mode with the new first target after the old pulse or inside it,
-       and a step strobe in every clock from 4 before to 10 after a SYNC1 rise
-       compare hit. The ``sync1_*`` tests of these cases also fail on any
+       reads and writes of ``SYNC_CTRL`` around the clock in which such a
+       SYNC1 stops, and a step strobe in every clock from 4 before to 10 after
+       a SYNC1 rise compare hit. The ``sync1_*`` tests of these cases also fail on any
        clock in which a fine code shows without a change of its output
    * - ``servo_*``
      - Trim, state, interrupts and time bit-exact and clock-exact against the
