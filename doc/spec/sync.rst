@@ -261,10 +261,10 @@ window, keeps them even when an update has applied in between.
 In single-shot mode SYNC1 makes one pulse at the start time plus the shift, and
 it stops after that pulse even when SYNC0 has already stopped. It stops in the
 first clock in which SYNC0 has stopped and its output is low after its pulse,
-so ACT1 and status bit 1 read zero from the next clock. A write of ``SYNC_CTRL`` before then
-deactivates it (subsection Activation), so a pulse in progress ends in the
-clock of the write, and an edge that its compare has placed but that has not
-reached the output is dropped. If the write activates
+so ACT1 and status bit 1 read zero from the next clock. A write of
+``SYNC_CTRL`` before then deactivates it (subsection Activation), so a pulse in
+progress ends in the clock of the write, and an edge that its compare has
+placed but that has not reached the output is dropped. If the write activates
 SYNC0 with ACT1, SYNC1 starts again in the same clock, with the start plus the
 new shift as its first target and its placement errors e cleared like those of
 any activation.
